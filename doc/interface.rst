@@ -1,0 +1,474 @@
+Hauyne LLC interface specification
+==================================
+
+Hauyne is the shared last-level cache and coherence home of an eight-core
+tile. Eight slices of 1 MiB each hold 16-way sets of 64-byte lines and track
+the cores' private L2 caches with MESIF. The block talks to the cores over a
+credit-based link of our own, to memory over two AXI4 masters, to devices over
+one coherent AXI4 slave, and to software over APB. There is one clock and one
+synchronous reset.
+
+Two builds have identical ports. The inclusive build (``INCLUSIVE = 1``) keeps
+a core-valid vector, an exclusive bit and a forwarder ID in every LLC tag, and
+every line held by a core is also in the LLC. The non-inclusive build
+(``INCLUSIVE = 0``) tracks private lines in a per-slice snoop filter and fills
+the LLC from L2 writebacks as well as from demand misses.
+
+This document states what is seen at the ports and registers. It is the
+reference for the testbench and the reference model. Where the RTL and this
+text disagree, this text decides which one is fixed.
+
+Parameters
+----------
+
+============  =======  ==========================================================
+Parameter     Default  Meaning
+============  =======  ==========================================================
+INCLUSIVE     1        1 selects the inclusive build, 0 the non-inclusive build
+SET_W         10       Set index bits per slice; layout runs use a smaller value
+============  =======  ==========================================================
+
+Ports
+-----
+
+All core-link buses are vectors over the eight cores, core ``c`` in bits
+``[c*W +: W]``. The memory buses are vectors over the two ports in the same
+way. Flit layouts are given under `Core link`_.
+
+======================  =====  ========  ===========================================
+Signal                  Dir    Width     Meaning
+======================  =====  ========  ===========================================
+clk                     in     1         Clock, about 400 MHz
+rst                     in     1         Synchronous reset, active high
+s_core_req_valid        in     8         Request flit valid
+s_core_req_flit         in     8 x 53    Request flit
+s_core_req_credit       out    8         One request credit returned
+s_core_ursp_valid       in     8         Upstream response flit valid
+s_core_ursp_flit        in     8 x 52    WriteBack, EvictClean, IoCommit, IoCancel
+s_core_ursp_credit      out    8         One response credit returned
+s_core_srsp_valid       in     8         Snoop response flit valid
+s_core_srsp_flit        in     8 x 13    Snoop response or CompAck
+s_core_srsp_credit      out    8         One snoop-response credit returned
+s_core_udat_valid       in     8         Upstream data beat valid
+s_core_udat_flit        in     8 x 267   Upstream data beat
+s_core_udat_credit      out    8         One data-beat credit returned
+m_core_snp_valid        out    8         Snoop flit valid
+m_core_snp_flit         out    8 x 52    Snoop flit
+m_core_snp_credit       in     8         One snoop credit returned by the core
+m_core_drsp_valid       out    8         Downstream response flit valid
+m_core_drsp_flit        out    8 x 17    Comp, WbAck, IoReady, IoDone
+m_core_drsp_credit      in     8         One response credit returned by the core
+m_core_ddat_valid       out    8         Read data beat valid
+m_core_ddat_flit        out    8 x 274   Read data beat
+m_core_ddat_credit      in     8         One data-beat credit returned by the core
+m_mem_aw*, w*, b*       both   per port  AXI4 write channels, 7-bit IDs, 512-bit data
+m_mem_ar*, r*           both   per port  AXI4 read channels, 7-bit IDs, 512-bit data
+s_io_aw*, w*, b*        both   1         AXI4 write channels, 8-bit IDs, 256-bit data
+s_io_ar*, r*            both   1         AXI4 read channels, 8-bit IDs, 256-bit data
+s_apb_*                 both   1         APB3 slave, 12-bit address, 32-bit data
+irq                     out    1         Level interrupt, see the status register
+======================  =====  ========  ===========================================
+
+The AXI4 signals present are ID, ADDR, LEN, SIZE, BURST, CACHE and PROT on the
+address channels (LOCK as well on the I/O slave), DATA, STRB and LAST on W,
+ID and RESP on B, and ID, DATA, RESP and LAST on R. There is no QOS, REGION
+or USER signal.
+
+Reset and initialization
+------------------------
+
+``rst`` is sampled on the rising edge of ``clk`` and resets every control
+register of the block. SRAM contents are not reset. There is one clock
+domain, so a reset always covers the whole block.
+
+After reset each slice clears its tag, replacement and filter rows, which
+takes 256 cycles with the four banks in parallel. Until every slice has
+finished, the block returns no upstream credit, holds ``s_io_awready``,
+``s_io_wready`` and ``s_io_arready`` low, drives no valid on the memory ports
+and answers APB accesses normally. No port accepts a transfer while the logic
+behind it is in reset or initializing. After initialization the block returns
+the full upstream credit of every channel one credit per cycle.
+
+Downstream credit counters start at zero after reset. A core returns its
+downstream credits after its own reset. A reset that arrives in mid-traffic
+drops every transaction in flight. The cores must be reset with the block, and
+the memory and I/O sides must treat the reset as the end of every outstanding
+AXI transaction.
+
+Addresses
+---------
+
+A line address is PA[47:6]. The slice is chosen by an XOR fold: slice bit
+``i`` is the XOR of PA[6+3k+i] for k from 0 to 13. Within a slice, PA[15:6]
+selects one of 1,024 sets and PA[7:6] one of four banks. Software sees the
+slice hash only through performance.
+
+Core link
+---------
+
+Channels and credits
+~~~~~~~~~~~~~~~~~~~~
+
+Every channel carries one flit per cycle at most and is credit based. The
+sender keeps a credit counter per channel that starts at zero after reset. It
+sends a flit only while the counter is non-zero and decrements it for every
+flit. The receiver pulses ``credit`` for one cycle for each buffer slot it
+frees. A data beat takes one credit, so a line takes two.
+
+==================  =========  ===============  ========================================
+Channel             Direction  Upstream depth   Messages
+==================  =========  ===============  ========================================
+Request (req)       up         4                ReadShared, ReadUnique, Upgrade,
+                                                IoRead, IoWritePartial, IoWriteFull
+Response (ursp)     up         2                WriteBack, EvictClean, IoCommit, IoCancel
+Snoop resp (srsp)   up         4                SnpResp, CompAck
+Data (udat)         up         4 beats          WriteBack data, snoop data, I/O write data
+Snoop (snp)         down       core's own       SnpShared, SnpUnique, SnpInv, SnpOnce
+Response (drsp)     down       core's own       Comp, WbAck, IoReady, IoDone
+Data (ddat)         down       core's own       Read data with the granted state
+==================  =========  ===============  ========================================
+
+Message classes never block each other. A response, snoop response or data
+beat is always accepted by the block once its credit is held, whatever the
+state of the request channel.
+
+The two beats of a line are sent beat 0 first. On the downstream data channel
+the beats of different lines are never interleaved on one core port.
+
+Flit formats
+~~~~~~~~~~~~
+
+Fields are listed from bit 0 upward. ``line`` is PA[47:6]. ``slice`` and
+``entry`` name the home slice and its tracker entry. A core copies them from
+the snoop or grant it answers, so the reply reaches the same entry.
+
+Request flit, 53 bits.
+
+======  ======  =========================================================
+Bits    Field   Encoding
+======  ======  =========================================================
+2:0     opcode  0 ReadShared, 1 ReadUnique, 2 Upgrade, 4 IoRead,
+                5 IoWritePartial, 6 IoWriteFull; others reserved
+44:3    line    Line address
+50:45   txid    Requester's transaction ID, returned with the grant
+52:51   cos     Class of service 0 to 3, selects the way mask for a fill
+======  ======  =========================================================
+
+Upstream response flit, 52 bits.
+
+======  ======  =========================================================
+Bits    Field   Encoding
+======  ======  =========================================================
+1:0     opcode  0 WriteBack, 1 EvictClean, 2 IoCommit, 3 IoCancel
+43:2    line    Line address (WriteBack, EvictClean)
+46:44   slice   Home slice (IoCommit, IoCancel)
+51:47   entry   Home entry (IoCommit, IoCancel)
+======  ======  =========================================================
+
+A WriteBack or EvictClean is routed by the hash of ``line``. IoCommit and
+IoCancel are routed by ``slice``. Unused fields are zero.
+
+Snoop response flit, 13 bits.
+
+======  ======  =========================================================
+Bits    Field   Encoding
+======  ======  =========================================================
+0       kind    0 SnpResp, 1 CompAck
+3:1     slice   Home slice, copied from the snoop or grant
+8:4     entry   Home entry, copied from the snoop or grant
+10:9    final   SnpResp only: the holder's state afterwards,
+                0 I, 1 S, 2 unchanged
+11      data    SnpResp only: two data beats follow on the data channel
+12      dirty   SnpResp only: the data is dirty
+======  ======  =========================================================
+
+Upstream data flit, 267 bits.
+
+=======  ======  ========================================================
+Bits     Field   Encoding
+=======  ======  ========================================================
+1:0      kind    0 WriteBack data, 1 snoop data, 2 I/O write data
+4:2      slice   Home slice (for WriteBack data, the hash of the line)
+9:5      entry   Home entry for snoop and I/O data; zero for WriteBack
+10       beat    0 for bytes 0 to 31, 1 for bytes 32 to 63
+266:11   data    Beat data, byte 0 in bits 7:0
+=======  ======  ========================================================
+
+Snoop flit, 52 bits.
+
+======  ======  =========================================================
+Bits    Field   Encoding
+======  ======  =========================================================
+1:0     opcode  0 SnpShared, 1 SnpUnique, 2 SnpInv, 3 SnpOnce
+43:2    line    Line address
+46:44   slice   Home slice
+51:47   entry   Home entry
+======  ======  =========================================================
+
+Downstream response flit, 17 bits.
+
+======  ======  =========================================================
+Bits    Field   Encoding
+======  ======  =========================================================
+1:0     opcode  0 Comp, 1 WbAck, 2 IoReady, 3 IoDone
+7:2     txid    Request's txid (Comp, IoReady, IoDone); zero for WbAck
+10:8    slice   Home slice
+15:11   entry   Home entry, for the CompAck or IoCommit that follows
+16      err     IoReady, IoDone: the operation failed
+======  ======  =========================================================
+
+Downstream data flit, 274 bits.
+
+=======  ======  ========================================================
+Bits     Field   Encoding
+=======  ======  ========================================================
+5:0      txid    Request's txid
+8:6      slice   Home slice
+13:9     entry   Home entry, for the CompAck that follows
+15:14    grant   0 F, 1 E, 2 M, 3 none (I/O data, or data with err set)
+16       err     Uncorrectable or memory error: the data must not be used
+17       beat    0 for bytes 0 to 31, 1 for bytes 32 to 63
+273:18   data    Beat data, byte 0 in bits 7:0
+=======  ======  ========================================================
+
+Rules for the L2
+~~~~~~~~~~~~~~~~
+
+An L2 that follows these rules can never deadlock the block or lose data.
+The testbench's L2 models obey them and check the block's side of each.
+
+1. An L2 sends a request only after it has reserved buffer space for the
+   whole reply (two data beats or a response). It accepts read data,
+   responses and snoops without waiting for any eviction of its own to make
+   progress, so it returns downstream credits independently of evictions.
+2. An L2 has at most one eviction (WriteBack or EvictClean) outstanding per
+   slice until the WbAck arrives, and sends no request for a line whose
+   eviction is unacknowledged.
+3. A snoop that finds the line in the L2's writeback buffer is answered at
+   once from that copy: a WriteBack copy returns its data with the dirty flag
+   and final state I, an EvictClean copy returns no data and final state I.
+4. An Upgrade pins the line in the L2. If a snoop invalidates the pinned copy
+   before the grant, the L2 accepts read data in reply to the Upgrade.
+5. The L2 sends CompAck (in the snoop-response class) after the last data
+   beat or the Comp of every grant, including a grant whose data carries
+   ``err``.
+6. The L2 never installs a line whose data carries ``err``. Such a grant
+   leaves the L2 in I.
+7. S, F and E lines may be dropped silently. An M line leaves only by
+   WriteBack or through a snoop.
+
+Snoop responses
+~~~~~~~~~~~~~~~
+
+An L2 answers every snoop with exactly one SnpResp.
+
+=========  ======  =====  ==================  ==================
+Snoop      Holder  Data   Dirty               Final
+=========  ======  =====  ==================  ==================
+SnpShared  M       yes    1                   S
+SnpShared  E, F    yes    0                   S
+SnpShared  S       no     0                   S
+SnpUnique  M       yes    1                   I
+SnpUnique  E, F    yes    0                   I
+SnpUnique  S       no     0                   I
+SnpInv     M       yes    1                   I
+SnpInv     E, F, S no     0                   I
+SnpOnce    M       yes    1                   unchanged
+SnpOnce    E, F, S no     0                   unchanged
+any        I       no     0                   I
+=========  ======  =====  ==================  ==================
+
+A line in the writeback buffer answers as rule 3 says, whatever the snoop.
+
+Home behaviour
+--------------
+
+Line state and presence
+~~~~~~~~~~~~~~~~~~~~~~~
+
+For every line the home keeps a core-valid vector and an exclusive bit (in
+the LLC tag in the inclusive build, in the snoop filter in the other). When
+the exclusive bit is set, the one core in the vector may hold the line E or M.
+Otherwise the vector lists S and F holders, and the forwarder ID names the
+last core granted F. Presence may over-state the holders, because S, F and E
+lines are dropped silently, but it never under-states them. The LLC keeps its
+own valid and dirty bits for its copy of the data.
+
+Before deciding, the home removes the requester's own bit from the presence,
+because an L2 never requests a line it still holds.
+
+Transaction table
+~~~~~~~~~~~~~~~~~
+
+"Others" is the presence without the requester. "Fallback" means the LLC
+copy on a hit, and otherwise a memory read.
+
+===========  ==============================  =============================================  ========  =============================
+Request      Others                          Action                                         Grant     Presence afterwards
+===========  ==============================  =============================================  ========  =============================
+ReadShared   none                            fallback                                       E         requester, exclusive
+ReadShared   one exclusive owner O           SnpShared to O; O's data if sent,              F, or E   O and requester (F); or
+                                             else fallback                                  if O      requester alone, exclusive
+                                                                                            ends I    (E)
+ReadShared   sharers, forwarder bit set      SnpShared to the forwarder; its data if        F         others and requester,
+                                             sent, else fallback                                      forwarder = requester
+ReadShared   sharers, forwarder bit clear    fallback                                       F         others and requester,
+                                                                                                      forwarder = requester
+ReadUnique   none                            fallback                                       E         requester, exclusive
+ReadUnique   owner or sharers                SnpUnique to the owner or forwarder, SnpInv    M if the  requester, exclusive
+                                             to the other sharers; forwarded data if any,   data came
+                                             else fallback                                  dirty,
+                                                                                            else E
+Upgrade      requester's bit set             SnpInv to the others                           Comp (E)  requester, exclusive
+Upgrade      requester's bit clear           as ReadUnique                                  data      as ReadUnique
+WriteBack    writer is the exclusive owner   write the line into the LLC as dirty,          WbAck     writer removed
+                                             remove the writer
+WriteBack    writer is not the owner         drop the data                                  WbAck     writer's bit cleared
+EvictClean   any                             clear the writer's bit                         WbAck     writer's bit cleared
+===========  ==============================  =============================================  ========  =============================
+
+Further rules of the table:
+
+- Dirty data that a SnpShared returns is written into the LLC as dirty. In
+  the non-inclusive build, when the LLC does not hold the line, it is written
+  to memory instead.
+- When ReadUnique grants M, the LLC copy is not written.
+- A snoop that returns no data because the holder dropped the line silently
+  makes the home use the fallback.
+- The inclusive build always allocates the LLC on a miss. The non-inclusive
+  build allocates on demand misses and on WriteBacks from the exclusive owner.
+- Read data with ``err`` set carries grant "none". The requester stays I and
+  is not added to the presence. The entry still waits for CompAck.
+
+Back-invalidation
+~~~~~~~~~~~~~~~~~
+
+A miss that must replace an LLC line with a non-empty vector (inclusive
+build), or a snoop filter entry (non-inclusive build), sends SnpInv to every
+core in the victim's vector. A writeback buffer entry is reserved for the
+victim's dirty data before the snoops are sent. The victim stays valid and
+locked until its holders have answered and its dirty data is in the
+writeback buffer, so a request for the victim line waits. The requester's own
+memory read goes ahead in parallel. The fill always writes the victim way:
+with the new line, or as invalid when the memory read failed.
+
+In the non-inclusive build, dirty data returned for a filter victim whose
+line is also in the LLC is written into that LLC way, which stays locked
+against replacement until the data is placed. Otherwise the dirty data is
+written to memory.
+
+Errors
+~~~~~~
+
+A memory read that returns SLVERR or DECERR gives the requester read data
+with ``err`` set and fills nothing. The victim way is written invalid. An
+uncorrectable ECC error in the LLC data gives read data with ``err`` set and
+is logged in the slice's ECC log. A single-bit error is corrected in line and
+counted. A memory write error is logged and raises the interrupt.
+
+Meetings on one line or resource
+--------------------------------
+
+Each slice has one active transaction per line. Requests, WriteBacks and
+EvictCleans for a line are served in the order of their arrival at the slice,
+and a later one waits in the line's list without being refused. Messages that
+arrive at one slice in the same cycle from different cores are ordered by the
+fabric's round-robin, so that order is free. The commit order reported by the
+slice is the coherence order of the line. Transactions on different lines, or
+in different slices, are not ordered with respect to each other.
+
+=================================================  =========================================================
+Meeting                                            Outcome
+=================================================  =========================================================
+Two requests for one line                          Served in arrival order. The second sees the presence
+                                                   left by the first.
+Two Upgrades from two sharers                      The first gets Comp and the second core is sent SnpInv.
+                                                   The second Upgrade then finds its bit clear and receives
+                                                   data as for ReadUnique.
+WriteBack while a request for the line is active   The snoop of the request is answered from the writeback
+                                                   buffer with dirty data. The WriteBack, served later,
+                                                   finds the writer is not the owner and is dropped.
+WriteBack that arrives before a request            The WriteBack is served first. The request then finds
+                                                   no holder and reads the LLC.
+Snoop and the core's own request for one line      The snoop belongs to a transaction ahead of the request,
+                                                   so the core answers for its current state.
+Request for a line that is a locked victim         Waits until the back-invalidation and fill finish.
+A set whose candidate ways are all locked          The request waits and is served in age order with other
+                                                   waiters for the set. A class mask write wakes it.
+Memory read of a line that has a write pending     The read is issued after the write's response.
+Two writes of one line to memory                   The second is issued after the first's response.
+=================================================  =========================================================
+
+Retirement bound
+~~~~~~~~~~~~~~~~
+
+Let Tm be the longest memory response time and Tc the longest time a core
+takes to answer a snoop, return a credit or send CompAck. Every tracker entry
+and writeback slot retires within 40 x (2 x Tm + 2 x Tc + 64) cycles of its
+arrival at the slice. The 40 is the number of entries and writeback slots
+that can be ahead of it on its line or its set. The testbench's cycle
+watchdog enforces this bound.
+
+Memory ports
+------------
+
+Port 0 serves slices 0 to 3 and port 1 slices 4 to 7. Every transfer is one
+64-byte line in one beat (LEN 0, SIZE 6, BURST INCR, WSTRB all ones, WLAST
+set). The read ID is {slice within the port, tracker entry}, and the write ID
+is {slice within the port, pending-write index}. CACHE is 4'b0011 and PROT is
+3'b000. A slice has at most 28 reads outstanding. Reads and writes of one
+line are ordered by the block itself, as the table above says, so the memory
+needs no ordering between IDs.
+
+Coherent I/O port
+-----------------
+
+The I/O bridge is not built yet. Until it is, the port holds AWREADY, WREADY
+and ARREADY low and never drives BVALID or RVALID. The planned behaviour is
+as follows. Bursts of any size up to 256 bits are split into line
+operations. Reads are snooped with SnpOnce and do not allocate. A write
+acquires its line once all its data is in the bridge. The home invalidates
+every private copy, takes a hit way or one of at most two ways per set given
+by the I/O mask, and answers IoReady (with the current line as data for a
+partial write). The bridge merges the strobed bytes and commits the line with
+IoCommit, and the home answers IoDone. Writes with one ID are acquired one at
+a time and become visible in order. An IoReady with ``err`` set is answered
+with IoCancel, the write returns SLVERR, and the line is left as it was.
+FIXED bursts return SLVERR, and exclusive accesses get OKAY.
+
+Maintenance
+-----------
+
+Maintenance by set and way or by physical address range is not built yet. It
+will look up the LLC and the snoop filter, send SnpShared to an exclusive
+owner for a clean and SnpInv to every holder for a flush, and write the newest
+data to memory before it reports done.
+
+Verification hooks
+------------------
+
+Every slice drives the following wires inside ``hyl_slice``. A bound monitor
+reads them.
+
+=================  =====  ===========================================================
+Signal             Width  Meaning
+=================  =====  ===========================================================
+commit_valid       1      One pulse per transaction, at the pass that sends its grant
+commit_entry       6      Tracker entry 0 to 31, or 32 + n for core n's writeback slot
+commit_line        42     Line address
+commit_txn         4      0 ReadShared, 1 ReadUnique, 2 Upgrade, 4 IoRead,
+                          5 IoWritePartial, 6 IoWriteFull, 8 WriteBack, 9 EvictClean
+commit_agent       4      Requester, 0 to 7 for cores and 8 for the I/O bridge
+commit_grant       2      0 F, 1 E, 2 M, 3 none (WriteBack, EvictClean, IoRead, err)
+commit_presence    8      Core-valid vector after the transaction
+commit_excl        1      Exclusive bit after the transaction
+commit_llc_dirty   1      LLC dirty bit after the transaction (0 when not in the LLC)
+alloc_valid        1      An entry or writeback slot is taken
+alloc_entry        6      Which one
+retire_valid       1      An entry or writeback slot is freed
+retire_entry       6      Which one
+=================  =====  ===========================================================
+
+``hyl_llc_top.g_slice[s].u_slice.u_data_array.tb_flip(bank, row, bit)`` flips
+one stored bit of the data array in simulation. Row is {set[9:2], way, beat}
+of bank set[1:0], and bits 256 to 287 are the check bits.
