@@ -1,0 +1,144 @@
+// Bound checker for hyl_data_buffer
+`include "hyl_defs.vh"
+
+module hyl_data_buffer_chk (
+    input logic                       clk,
+    input logic                       rst,
+    input logic                       arr_wr_valid,
+    input logic                       arr_wr_beat,
+    input logic [    `HYL_SLOT_W-1:0] arr_wr_slot,
+    input logic                       mem_wr_valid,
+    input logic                       mem_wr_ready,
+    input logic [    `HYL_SLOT_W-1:0] mem_wr_slot,
+    input logic [`HYL_MEM_DATA_W-1:0] mem_wr_data,
+    input logic                       mem_wr_err,
+    input logic                       core_wr_valid,
+    input logic                       core_wr_ready,
+    input logic [    `HYL_SLOT_W-1:0] core_wr_slot,
+    input logic                       core_wr_beat,
+    input logic [    `HYL_BEAT_W-1:0] core_wr_data,
+    input logic                       arr_rd_valid,
+    input logic                       arr_rd_beat,
+    input logic [    `HYL_SLOT_W-1:0] arr_rd_slot,
+    input logic                       out_rd_valid,
+    input logic                       out_rd_ready,
+    input logic [    `HYL_SLOT_W-1:0] out_rd_slot,
+    input logic                       out_rd_beat,
+    input logic                       mw_rd_valid,
+    input logic                       mw_rd_ready,
+    input logic [    `HYL_SLOT_W-1:0] mw_rd_slot,
+    input logic [                1:0] arr_wr_half,
+    input logic [                1:0] core_wr_half,
+    input logic                       mem_wr_grant,
+    input logic                       core_wr_grant,
+    input logic [                1:0] arr_rd_half,
+    input logic [                1:0] out_rd_use,
+    input logic                       mw_rd_grant
+);
+
+  // Requests hold until accepted
+  a_mem_wr_stable :
+  assert property (@(posedge clk) disable iff (rst)
+      mem_wr_valid && !mem_wr_ready |=> mem_wr_valid && $stable(
+      {mem_wr_slot, mem_wr_err, mem_wr_data}
+  ))
+  else $error("hyl_data_buffer: memory write changed before it was accepted");
+
+  a_core_wr_stable :
+  assert property (@(posedge clk) disable iff (rst)
+      core_wr_valid && !core_wr_ready |=> core_wr_valid && $stable(
+      {core_wr_slot, core_wr_beat, core_wr_data}
+  ))
+  else $error("hyl_data_buffer: core write changed before it was accepted");
+
+  a_out_rd_stable :
+  assert property (@(posedge clk) disable iff (rst)
+      out_rd_valid && !out_rd_ready |=> out_rd_valid && $stable(
+      {out_rd_slot, out_rd_beat}
+  ))
+  else $error("hyl_data_buffer: output read changed before it was accepted");
+
+  a_mw_rd_stable :
+  assert property (@(posedge clk) disable iff (rst)
+      mw_rd_valid && !mw_rd_ready |=> mw_rd_valid && $stable(
+      mw_rd_slot
+  ))
+  else $error("hyl_data_buffer: memory write read changed before it was accepted");
+
+  // Slots in range
+  a_slots_in_range :
+  assert property (@(posedge clk) disable iff (rst)
+      (!arr_wr_valid || arr_wr_slot < `HYL_SLOTS) && (!mem_wr_valid || mem_wr_slot < `HYL_SLOTS) &&
+      (!core_wr_valid || core_wr_slot < `HYL_SLOTS) && (!arr_rd_valid || arr_rd_slot < `HYL_SLOTS) &&
+      (!out_rd_valid || out_rd_slot < `HYL_SLOTS) && (!mw_rd_valid || mw_rd_slot < `HYL_SLOTS))
+  else $error("hyl_data_buffer: slot out of range");
+
+  // One writer and one reader per half and cycle
+  genvar half;
+  generate
+    for (half = 0; half < 2; half = half + 1) begin : g_half
+      a_one_writer :
+      assert property (@(posedge clk) disable iff (rst) $onehot0(
+          {arr_wr_half[half], mem_wr_grant, core_wr_grant && core_wr_half[half]}
+      ))
+      else $error("hyl_data_buffer: two writers of half %0d", half);
+
+      a_one_reader :
+      assert property (@(posedge clk) disable iff (rst) $onehot0(
+          {arr_rd_half[half], out_rd_use[half], mw_rd_grant}
+      ))
+      else $error("hyl_data_buffer: two readers of half %0d", half);
+    end
+  endgenerate
+
+  // The array's fixed ports are never refused
+  a_arr_wr_pair :
+  assert property (@(posedge clk) disable iff (rst)
+      arr_wr_valid && !arr_wr_beat |=> arr_wr_valid && arr_wr_beat && arr_wr_slot == $past(
+      arr_wr_slot
+  ))
+  else $error("hyl_data_buffer: array write beat 1 did not follow beat 0");
+
+  a_arr_rd_pair :
+  assert property (@(posedge clk) disable iff (rst)
+      arr_rd_valid && !arr_rd_beat |=> arr_rd_valid && arr_rd_beat && arr_rd_slot == $past(
+      arr_rd_slot
+  ))
+  else $error("hyl_data_buffer: array read beat 1 did not follow beat 0");
+
+endmodule
+
+bind hyl_data_buffer hyl_data_buffer_chk u_hyl_data_buffer_chk (
+    .clk          (clk),
+    .rst          (rst),
+    .arr_wr_valid (arr_wr_valid),
+    .arr_wr_beat  (arr_wr_beat),
+    .arr_wr_slot  (arr_wr_slot),
+    .mem_wr_valid (mem_wr_valid),
+    .mem_wr_ready (mem_wr_ready),
+    .mem_wr_slot  (mem_wr_slot),
+    .mem_wr_data  (mem_wr_data),
+    .mem_wr_err   (mem_wr_err),
+    .core_wr_valid(core_wr_valid),
+    .core_wr_ready(core_wr_ready),
+    .core_wr_slot (core_wr_slot),
+    .core_wr_beat (core_wr_beat),
+    .core_wr_data (core_wr_data),
+    .arr_rd_valid (arr_rd_valid),
+    .arr_rd_beat  (arr_rd_beat),
+    .arr_rd_slot  (arr_rd_slot),
+    .out_rd_valid (out_rd_valid),
+    .out_rd_ready (out_rd_ready),
+    .out_rd_slot  (out_rd_slot),
+    .out_rd_beat  (out_rd_beat),
+    .mw_rd_valid  (mw_rd_valid),
+    .mw_rd_ready  (mw_rd_ready),
+    .mw_rd_slot   (mw_rd_slot),
+    .arr_wr_half  (arr_wr_half),
+    .core_wr_half (core_wr_half),
+    .mem_wr_grant (mem_wr_grant),
+    .core_wr_grant(core_wr_grant),
+    .arr_rd_half  (arr_rd_half),
+    .out_rd_use   (out_rd_use),
+    .mw_rd_grant  (mw_rd_grant)
+);

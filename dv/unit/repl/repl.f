@@ -1,0 +1,3 @@
++incdir+rtl/include
+rtl/slice/hyl_repl.v
+dv/unit/repl/tb_repl.sv
