@@ -369,11 +369,14 @@ counted. A memory write error is logged and raises the interrupt.
 Meetings on one line or resource
 --------------------------------
 
-Each slice has one active transaction per line. Requests, WriteBacks and
-EvictCleans for a line are served in the order of their arrival at the slice,
-and a later one waits in the line's list without being refused. Messages that
-arrive at one slice in the same cycle from different cores are ordered by the
-fabric's round-robin, so that order is free. The commit order reported by the
+Each slice has one active transaction per line. Requests for a line are
+served in the order of their arrival at the slice, and a later one waits in
+the line's list without being refused. Requests that arrive at one slice in
+the same cycle from different cores are ordered by the fabric's round-robin,
+so that order is free. An eviction (WriteBack or EvictClean) takes its place
+in the list when it first reaches the tag pipeline, which waits for its data,
+so the order between an eviction and a request that arrive close together is
+free in both directions. The commit order reported by the
 slice is the coherence order of the line. Transactions on different lines, or
 in different slices, are not ordered with respect to each other.
 

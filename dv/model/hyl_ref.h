@@ -1,0 +1,58 @@
+/* Hauyne LLC transaction-level reference model, DPI-C entry points */
+#ifndef HYL_REF_H
+#define HYL_REF_H
+
+#include <stdint.h>
+#include <stdio.h>
+
+/* Simulators put svdpi.h on the include path. A plain C build gets the one
+   type we need from here. */
+#if defined(__has_include)
+#if __has_include(<svdpi.h>)
+#include <svdpi.h>
+#endif
+#endif
+#ifndef INCLUDED_SVDPI
+typedef uint32_t svBitVecVal;
+#endif
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* Set-up */
+void hyl_ref_init(int inclusive, int seed, int watchdog_cycles);
+
+/* Slice hooks, from the bound commit monitor */
+int hyl_ref_commit(int slice, int entry, long long line, int txn, int agent, int grant,
+                   int presence, int excl, int llc_dirty, long long cycle);
+int hyl_ref_alloc(int slice, int entry, long long cycle);
+int hyl_ref_retire(int slice, int entry, long long cycle);
+int hyl_ref_tick(long long cycle);
+
+/* Core-port events */
+int hyl_ref_request(int core, long long line, int opcode, int txid, long long cycle);
+int hyl_ref_evict(int core, long long line, int urspop, long long cycle);
+int hyl_ref_snoop(int core, int slice, int entry, long long line, int snpop, long long cycle);
+int hyl_ref_snoop_resp(int core, int slice, int entry, int final_state, int data, int dirty,
+                       long long cycle);
+int hyl_ref_grant(int core, long long line, int txid, int grant, int err, long long cycle);
+int hyl_ref_l2_state(int core, long long line, int mesif, long long cycle);
+
+/* Golden memory */
+void hyl_ref_store(int core, long long line, const svBitVecVal *data, long long cycle);
+int hyl_ref_load_check(int core, long long line, const svBitVecVal *data, long long cycle);
+
+/* End of test */
+int hyl_ref_final(void);
+
+/* Unit-test helpers, not imported by the testbench */
+int hyl_ref_error_count(void);
+void hyl_ref_set_log(FILE *log);
+int hyl_ref_slice_of(long long line);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

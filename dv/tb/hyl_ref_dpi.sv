@@ -1,0 +1,108 @@
+// DPI imports of the C reference model
+package hyl_ref_dpi;
+
+  // Set-up
+  import "DPI-C" function void hyl_ref_init(
+    input int inclusive,
+    input int seed,
+    input int watchdog_cycles
+  );
+
+  // Slice hooks
+  import "DPI-C" function int hyl_ref_commit(
+    input int slice,
+    input int entry,
+    input longint line,
+    input int txn,
+    input int agent,
+    input int grant,
+    input int presence,
+    input int excl,
+    input int llc_dirty,
+    input longint cycle
+  );
+
+  import "DPI-C" function int hyl_ref_alloc(
+    input int slice,
+    input int entry,
+    input longint cycle
+  );
+
+  import "DPI-C" function int hyl_ref_retire(
+    input int slice,
+    input int entry,
+    input longint cycle
+  );
+
+  import "DPI-C" function int hyl_ref_tick(input longint cycle);
+
+  // Core-port events
+  import "DPI-C" function int hyl_ref_request(
+    input int core,
+    input longint line,
+    input int opcode,
+    input int txid,
+    input longint cycle
+  );
+
+  import "DPI-C" function int hyl_ref_evict(
+    input int core,
+    input longint line,
+    input int urspop,
+    input longint cycle
+  );
+
+  import "DPI-C" function int hyl_ref_snoop(
+    input int core,
+    input int slice,
+    input int entry,
+    input longint line,
+    input int snpop,
+    input longint cycle
+  );
+
+  import "DPI-C" function int hyl_ref_snoop_resp(
+    input int core,
+    input int slice,
+    input int entry,
+    input int final_state,
+    input int data,
+    input int dirty,
+    input longint cycle
+  );
+
+  import "DPI-C" function int hyl_ref_grant(
+    input int core,
+    input longint line,
+    input int txid,
+    input int grant,
+    input int err,
+    input longint cycle
+  );
+
+  import "DPI-C" function int hyl_ref_l2_state(
+    input int core,
+    input longint line,
+    input int mesif,
+    input longint cycle
+  );
+
+  // Golden memory
+  import "DPI-C" function void hyl_ref_store(
+    input int core,
+    input longint line,
+    input bit [511:0] data,
+    input longint cycle
+  );
+
+  import "DPI-C" function int hyl_ref_load_check(
+    input int core,
+    input longint line,
+    input bit [511:0] data,
+    input longint cycle
+  );
+
+  // End of test
+  import "DPI-C" function int hyl_ref_final();
+
+endpackage
