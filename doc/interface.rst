@@ -262,21 +262,21 @@ Snoop responses
 
 An L2 answers every snoop with exactly one SnpResp.
 
-=========  ======  =====  ==================  ==================
-Snoop      Holder  Data   Dirty               Final
-=========  ======  =====  ==================  ==================
-SnpShared  M       yes    1                   S
-SnpShared  E, F    yes    0                   S
-SnpShared  S       no     0                   S
-SnpUnique  M       yes    1                   I
-SnpUnique  E, F    yes    0                   I
-SnpUnique  S       no     0                   I
-SnpInv     M       yes    1                   I
-SnpInv     E, F, S no     0                   I
-SnpOnce    M       yes    1                   unchanged
-SnpOnce    E, F, S no     0                   unchanged
-any        I       no     0                   I
-=========  ======  =====  ==================  ==================
+=========  =======  ====  =====  =========
+Snoop      Holder   Data  Dirty  Final
+=========  =======  ====  =====  =========
+SnpShared  M        yes   1      S
+SnpShared  E, F     yes   0      S
+SnpShared  S        no    0      S
+SnpUnique  M        yes   1      I
+SnpUnique  E, F     yes   0      I
+SnpUnique  S        no    0      I
+SnpInv     M        yes   1      I
+SnpInv     E, F, S  no    0      I
+SnpOnce    M        yes   1      unchanged
+SnpOnce    E, F, S  no    0      unchanged
+any        I        no    0      I
+=========  =======  ====  =====  =========
 
 A line in the writeback buffer answers as rule 3 says, whatever the snoop.
 
@@ -303,29 +303,70 @@ Transaction table
 "Others" is the presence without the requester. "Fallback" means the LLC
 copy on a hit, and otherwise a memory read.
 
-===========  ==============================  =============================================  ========  =============================
-Request      Others                          Action                                         Grant     Presence afterwards
-===========  ==============================  =============================================  ========  =============================
-ReadShared   none                            fallback                                       E         requester, exclusive
-ReadShared   one exclusive owner O           SnpShared to O; O's data if sent,              F, or E   O and requester (F); or
-                                             else fallback                                  if O      requester alone, exclusive
-                                                                                            ends I    (E)
-ReadShared   sharers, forwarder bit set      SnpShared to the forwarder; its data if        F         others and requester,
-                                             sent, else fallback                                      forwarder = requester
-ReadShared   sharers, forwarder bit clear    fallback                                       F         others and requester,
-                                                                                                      forwarder = requester
-ReadUnique   none                            fallback                                       E         requester, exclusive
-ReadUnique   owner or sharers                SnpUnique to the owner or forwarder, SnpInv    M if the  requester, exclusive
-                                             to the other sharers; forwarded data if any,   data came
-                                             else fallback                                  dirty,
-                                                                                            else E
-Upgrade      requester's bit set             SnpInv to the others                           Comp (E)  requester, exclusive
-Upgrade      requester's bit clear           as ReadUnique                                  data      as ReadUnique
-WriteBack    writer is the exclusive owner   write the line into the LLC as dirty,          WbAck     writer removed
-                                             remove the writer
-WriteBack    writer is not the owner         drop the data                                  WbAck     writer's bit cleared
-EvictClean   any                             clear the writer's bit                         WbAck     writer's bit cleared
-===========  ==============================  =============================================  ========  =============================
+.. list-table::
+   :header-rows: 1
+   :widths: 12 20 34 14 20
+
+   * - Request
+     - Others
+     - Action
+     - Grant
+     - Presence afterwards
+   * - ReadShared
+     - none
+     - fallback
+     - E
+     - requester, exclusive
+   * - ReadShared
+     - one exclusive owner O
+     - SnpShared to O, then O's data if it sent data, else fallback
+     - F, or E if O ends in I
+     - O and requester with F to the requester, or the requester alone, exclusive
+   * - ReadShared
+     - sharers, forwarder bit set
+     - SnpShared to the forwarder, then its data if it sent data, else fallback
+     - F
+     - others and requester, forwarder = requester
+   * - ReadShared
+     - sharers, forwarder bit clear
+     - fallback
+     - F
+     - others and requester, forwarder = requester
+   * - ReadUnique
+     - none
+     - fallback
+     - E
+     - requester, exclusive
+   * - ReadUnique
+     - owner or sharers
+     - SnpUnique to the owner or forwarder, SnpInv to the other sharers, then forwarded data if any, else fallback
+     - M if the data came dirty, else E
+     - requester, exclusive
+   * - Upgrade
+     - requester's bit set
+     - SnpInv to the others
+     - Comp (E)
+     - requester, exclusive
+   * - Upgrade
+     - requester's bit clear
+     - as ReadUnique
+     - data as ReadUnique
+     - as ReadUnique
+   * - WriteBack
+     - writer is the exclusive owner
+     - write the line into the LLC as dirty
+     - WbAck
+     - writer removed
+   * - WriteBack
+     - writer is not the owner
+     - drop the data
+     - WbAck
+     - writer's bit cleared
+   * - EvictClean
+     - any
+     - clear the writer's bit
+     - WbAck
+     - writer's bit cleared
 
 Further rules of the table:
 
@@ -438,6 +479,125 @@ IoCommit, and the home answers IoDone. Writes with one ID are acquired one at
 a time and become visible in order. An IoReady with ``err`` set is answered
 with IoCancel, the write returns SLVERR, and the line is left as it was.
 FIXED bursts return SLVERR, and exclusive accesses get OKAY.
+
+Registers
+---------
+
+Software reaches the block through an APB3 slave with a 12-bit byte address.
+Every register is 32 bits wide and word aligned, and every access completes
+in its first access cycle (PREADY stays high outside reset). Reserved bits
+read as zero and are ignored on write. The C header ``sw/hyl_llc_regs.h``
+carries the same offsets and field masks.
+
+Register map
+~~~~~~~~~~~~
+
+=============  ==================  ======  ============  ===================================================
+Offset         Name                Access  Reset         Meaning
+=============  ==================  ======  ============  ===================================================
+0x000          ID                  RO      0x4859_0100   Part 0x4859 in [31:16], version 1.0 in [15:0]
+0x010 + 4c     COS_MASK[c]         RW      0x0000_FFFF   Ways a fill of class ``c`` (0 to 3) may take
+0x020          IO_MASK             RW      0x0000_0003   Ways an I/O write may take when it misses
+0x024          REPL_MODE           RW      0x0000_0002   Insertion policy: 0 SRRIP, 1 BRRIP, 2 DRRIP
+0x030          IRQ_STATUS          W1C     0x0000_0000   Interrupt causes, bit 0 and bit 1 below
+0x034          IRQ_ENABLE          RW      0x0000_0000   Enables, same bits as IRQ_STATUS
+0x040          MAINT_CTRL          \-      0x0000_0000   Reserved for maintenance, see below
+0x044          MAINT_STATUS        \-      0x0000_0000   Reserved for maintenance, see below
+0x048..0x05C   (maintenance)       \-      0x0000_0000   Reserved for maintenance operands, see below
+0x060          MEM_WR_ERR_COUNT    RW      0x0000_0000   Memory write errors of all slices, [15:0]
+0x080 + 4i     EVT_COUNT[i]        RW      0x0000_0000   Event ``i`` (0 to 7) summed over all slices
+0x100 + 8s     ECC_COUNT[s]        RW      0x0000_0000   Slice ``s`` ECC counts, fields below
+0x104 + 8s     ECC_LOG[s]          RO/W1C  0x0000_0000   Slice ``s`` last uncorrectable error, fields below
+=============  ==================  ======  ============  ===================================================
+
+Any other offset, and any address with bit 1 or bit 0 set, is unmapped. An
+access to it returns PSLVERR, a read returns zero and a write changes nothing.
+A write to the ID register is refused the same way.
+
+Configuration
+~~~~~~~~~~~~~
+
+The four class masks and the I/O mask hold one bit per way in [15:0]. A write
+of a class mask with no bit set, or of an I/O mask with no bit or more than
+two bits set, is refused with PSLVERR and leaves the register as it was. So
+is a write of the reserved insertion mode 3. Every accepted write of a mask
+register, even one that writes the value already held, makes the slices
+reconsider every request that waits for a way in its set. The new mask takes
+effect in the cycle after the APB access phase.
+
+For example, software can give class 0 the low eight ways and class 1 the
+high eight by writing 0x00FF to COS_MASK[0] and 0xFF00 to COS_MASK[1]. A write
+of 0x0000 to either is refused, and writing 0x0007 to IO_MASK is refused
+because it names three ways.
+
+Interrupt
+~~~~~~~~~
+
+``irq`` is high while any bit set in IRQ_STATUS is also set in IRQ_ENABLE.
+
+===  ===========  =================================================================
+Bit  Name         Set when
+===  ===========  =================================================================
+0    ECC_UNCORR   Any slice logs an uncorrectable ECC error in its data array
+1    MEM_WR_ERR   A memory write returns SLVERR or DECERR
+===  ===========  =================================================================
+
+Writing 1 to a status bit clears it. An event in the same cycle as the clear
+keeps the bit set.
+
+Counters and logs
+~~~~~~~~~~~~~~~~~
+
+The event counters count the per-slice event pulses. Counter ``i`` adds, every
+cycle, how many slices raised event ``i``, and wraps at 2^32. The count trails
+the events by two cycles. A write loads the counter with the written value
+(write 0 to clear it), and an increment due in the same cycle is lost.
+
+=====  ===============  ===========================================================
+Event  Name             One pulse for
+=====  ===============  ===========================================================
+0      READ_HIT         A read request that hits in the LLC
+1      READ_MISS        A read request that misses in the LLC
+2      SNOOP            A snoop sent to a core
+3      WRITE_BACK       A WriteBack served
+4      MEM_READ         A memory read issued
+5      MEM_WRITE        A memory write issued
+6      ECC_CORRECTED    A data beat with a corrected single-bit error
+7      PARK             A tracker entry parked
+=====  ===============  ===========================================================
+
+MEM_WR_ERR_COUNT and the ECC counts are 16 bits wide and saturate at 0xFFFF.
+A write loads them with the written value.
+
+ECC_COUNT[s] fields:
+
+=======  =============  ================================================
+Bits     Field          Meaning
+=======  =============  ================================================
+15:0     CORRECTED      Beats read with a corrected single-bit error
+31:16    UNCORRECTABLE  Beats read with an uncorrectable error
+=======  =============  ================================================
+
+ECC_LOG[s] fields:
+
+=======  ======  ======  =======================================================
+Bits     Field   Access  Meaning
+=======  ======  ======  =======================================================
+12:0     ROW     RO      Data array row of the last uncorrectable error
+17:16    BANK    RO      Data array bank of the last uncorrectable error
+31       VALID   W1C     An uncorrectable error has been logged since the clear
+=======  ======  ======  =======================================================
+
+Every uncorrectable error overwrites ROW and BANK, so after several errors the
+log holds the last one. A new error in the cycle of a clear keeps VALID set.
+
+Maintenance registers
+~~~~~~~~~~~~~~~~~~~~~
+
+Maintenance by set and way or by physical address range is not built yet.
+The offsets 0x040 to 0x05C are kept for its control, status and operand
+registers. Until it exists, they read zero and a write to them is refused with
+PSLVERR.
 
 Maintenance
 -----------

@@ -1,0 +1,333 @@
+`include "hyl_defs.vh"
+
+// Memory reads and the writeback buffer of one slice. A read waits while its
+// line is being written (in a sent writeback entry or in the pending-write
+// list), then leaves through a one-entry stage, and its data goes straight
+// into the entry's buffer slot. Sent writebacks leave in send order: the data
+// is read from the buffer and offered to the port in the next cycle, and the
+// offer is repeated until the port takes it. A written line then stays in the
+// pending-write list, by a partial address, until its response returns.
+module hyl_mem_handler (
+    input wire clk,
+    input wire rst,
+
+    // Reads from the tracker
+    input  wire                    rd_valid,
+    output wire                    rd_ready,
+    input  wire [`HYL_ENTRY_W-1:0] rd_entry,
+    input  wire [ `HYL_LINE_W-1:0] rd_line,
+    output wire                    rd_done_valid,
+    output wire [`HYL_ENTRY_W-1:0] rd_done_entry,
+    output wire                    rd_done_err,
+
+    // Writeback buffer
+    output wire                   wb_alloc_ready,
+    output wire [  `HYL_WB_W-1:0] wb_alloc_index,
+    input  wire                   wb_alloc_valid,
+    input  wire                   wb_send_valid,
+    input  wire [  `HYL_WB_W-1:0] wb_send_index,
+    input  wire [`HYL_LINE_W-1:0] wb_send_line,
+    input  wire                   wb_cancel_valid,
+    input  wire [  `HYL_WB_W-1:0] wb_cancel_index,
+    output wire                   wb_idle,
+    output wire                   wr_err_event,
+
+    // Data buffer
+    output wire                       buf_wr_valid,
+    input  wire                       buf_wr_ready,
+    output wire [    `HYL_SLOT_W-1:0] buf_wr_slot,
+    output wire [`HYL_MEM_DATA_W-1:0] buf_wr_data,
+    output wire                       buf_wr_err,
+    output wire                       buf_rd_valid,
+    input  wire                       buf_rd_ready,
+    output wire [    `HYL_SLOT_W-1:0] buf_rd_slot,
+    input  wire                       buf_rd_data_valid,
+    input  wire [`HYL_MEM_DATA_W-1:0] buf_rd_data,
+
+    // Memory port
+    output wire                       m_mem_rd_valid,
+    input  wire                       m_mem_rd_ready,
+    output wire [   `HYL_ENTRY_W-1:0] m_mem_rd_id,
+    output wire [    `HYL_LINE_W-1:0] m_mem_rd_line,
+    input  wire                       s_mem_rdata_valid,
+    output wire                       s_mem_rdata_ready,
+    input  wire [   `HYL_ENTRY_W-1:0] s_mem_rdata_id,
+    input  wire [`HYL_MEM_DATA_W-1:0] s_mem_rdata,
+    input  wire                       s_mem_rdata_err,
+    output wire                       m_mem_wr_valid,
+    input  wire                       m_mem_wr_ready,
+    output wire [                4:0] m_mem_wr_id,
+    output wire [    `HYL_LINE_W-1:0] m_mem_wr_line,
+    output wire [`HYL_MEM_DATA_W-1:0] m_mem_wr_data,
+    input  wire                       s_mem_wresp_valid,
+    input  wire [                4:0] s_mem_wresp_id,
+    input  wire                       s_mem_wresp_err
+);
+
+  localparam WB_ENTRIES = `HYL_WB_ENTRIES;
+  localparam PEND_ENTRIES = `HYL_PEND_WRITES;
+  localparam PEND_W = 5;
+  localparam READ_COUNT_W = 5;
+  localparam [READ_COUNT_W-1:0] MAX_READS = `HYL_MAX_MEM_READS;
+
+  // The pending list keeps line bits [15:0] only. Lines of one slice that agree
+  // there are 4 MiB apart, and a false match only delays the access.
+  localparam PART_W = 16;
+
+  localparam [1:0] WB_FREE = 2'd0;
+  localparam [1:0] WB_RESERVED = 2'd1;
+  localparam [1:0] WB_SENT = 2'd2;
+
+  integer i;
+
+  // Writeback entries
+  reg [1:0] wb_state_reg[0:WB_ENTRIES-1];
+  reg [1:0] wb_state_next[0:WB_ENTRIES-1];
+  reg [`HYL_LINE_W-1:0] wb_line_reg[0:WB_ENTRIES-1];
+
+  // Pending-write list
+  reg [PEND_ENTRIES-1:0] pend_valid_reg;
+  reg [PEND_ENTRIES-1:0] pend_valid_next;
+  reg [PART_W-1:0] pend_part_reg[0:PEND_ENTRIES-1];
+
+  // Write offer stage
+  reg wr_stage_valid_reg;
+  reg wr_stage_valid_next;
+  reg [PEND_W-1:0] wr_stage_pend_reg;
+  reg [PEND_W-1:0] wr_stage_pend_next;
+
+  // Read stage and completion
+  reg rd_out_valid_reg;
+  reg rd_out_valid_next;
+  reg [`HYL_ENTRY_W-1:0] rd_out_entry_reg;
+  reg [`HYL_LINE_W-1:0] rd_out_line_reg;
+  reg [READ_COUNT_W-1:0] rd_count_reg;
+  reg [READ_COUNT_W-1:0] rd_count_next;
+  reg rd_done_valid_reg;
+  reg [`HYL_ENTRY_W-1:0] rd_done_entry_reg;
+  reg rd_done_err_reg;
+
+  // Free entry for allocation
+  reg [WB_ENTRIES-1:0] wb_free;
+  reg [WB_ENTRIES-1:0] wb_sent;
+  reg [`HYL_WB_W-1:0] wb_first_free;
+
+  always @(*) begin
+    wb_first_free = {`HYL_WB_W{1'b0}};
+    for (i = WB_ENTRIES - 1; i >= 0; i = i - 1) begin
+      wb_free[i] = (wb_state_reg[i] == WB_FREE);
+      wb_sent[i] = (wb_state_reg[i] == WB_SENT);
+      if (wb_free[i]) begin
+        wb_first_free = i[`HYL_WB_W-1:0];
+      end
+    end
+  end
+
+  assign wb_alloc_ready = |wb_free;
+  assign wb_alloc_index = wb_first_free;
+
+  // Send order
+  wire                 order_valid;
+  wire [`HYL_WB_W-1:0] order_head;
+  wire                 order_in_ready;
+  wire [          3:0] order_count;
+  wire                 wr_accept;
+
+  hyl_fifo #(
+      .DEPTH(WB_ENTRIES),
+      .WIDTH(`HYL_WB_W)
+  ) u_send_order (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(wb_send_valid),
+      .s_ready(order_in_ready),
+      .s_data (wb_send_index),
+      .m_valid(order_valid),
+      .m_ready(wr_accept),
+      .m_data (order_head),
+      .count  (order_count)
+  );
+
+  wire [`HYL_LINE_W-1:0] head_line = wb_line_reg[order_head];
+  wire [PART_W-1:0] head_part = head_line[PART_W-1:0];
+
+  // Free pending index and same-line check for the head
+  reg [PEND_W-1:0] pend_first_free;
+  reg [PEND_ENTRIES-1:0] head_pend_match;
+  reg [PEND_ENTRIES-1:0] rd_pend_match;
+
+  always @(*) begin
+    pend_first_free = {PEND_W{1'b0}};
+    for (i = PEND_ENTRIES - 1; i >= 0; i = i - 1) begin
+      head_pend_match[i] = pend_valid_reg[i] && (pend_part_reg[i] == head_part);
+      rd_pend_match[i]   = pend_valid_reg[i] && (pend_part_reg[i] == rd_line[PART_W-1:0]);
+      if (!pend_valid_reg[i]) begin
+        pend_first_free = i[PEND_W-1:0];
+      end
+    end
+  end
+
+  wire pend_full = &pend_valid_reg;
+
+  // The head is read from the buffer in every cycle it may go, and offered in
+  // the next. Reading again while an offer is pending keeps the offers of the
+  // four slices from falling into step, which would halve the port's write
+  // rate. A refused buffer read is repeated for the same slot, and data that no
+  // longer belongs to the head (or arrives as its previous copy is taken) is
+  // dropped.
+  wire wr_issue = order_valid && !pend_full && !(|head_pend_match);
+
+  reg buf_rd_hold_reg;
+  reg [`HYL_WB_W-1:0] buf_rd_hold_index_reg;
+  wire [`HYL_WB_W-1:0] buf_rd_index = buf_rd_hold_reg ? buf_rd_hold_index_reg : order_head;
+  wire buf_rd_take = buf_rd_valid && buf_rd_ready;
+
+  assign buf_rd_valid = wr_issue || buf_rd_hold_reg;
+  assign buf_rd_slot = `HYL_SLOT_WB_OUT + {{(`HYL_SLOT_W - `HYL_WB_W) {1'b0}}, buf_rd_index};
+
+  assign m_mem_wr_valid = wr_stage_valid_reg && buf_rd_data_valid;
+  assign m_mem_wr_id = wr_stage_pend_reg;
+  assign m_mem_wr_line = head_line;
+  assign m_mem_wr_data = buf_rd_data;
+  assign wr_accept = m_mem_wr_valid && m_mem_wr_ready;
+
+  always @(*) begin
+    wr_stage_valid_next = buf_rd_take && wr_issue && (buf_rd_index == order_head) && !wr_accept;
+    wr_stage_pend_next  = wr_stage_pend_reg;
+    if (buf_rd_take) begin
+      wr_stage_pend_next = pend_first_free;
+    end
+  end
+
+  // Writeback entry state
+  always @(*) begin
+    for (i = 0; i < WB_ENTRIES; i = i + 1) begin
+      wb_state_next[i] = wb_state_reg[i];
+    end
+    if (wb_alloc_valid && wb_alloc_ready) begin
+      wb_state_next[wb_first_free] = WB_RESERVED;
+    end
+    if (wb_send_valid) begin
+      wb_state_next[wb_send_index] = WB_SENT;
+    end
+    if (wb_cancel_valid) begin
+      wb_state_next[wb_cancel_index] = WB_FREE;
+    end
+    if (wr_accept) begin
+      wb_state_next[order_head] = WB_FREE;
+    end
+  end
+
+  // Pending list occupancy
+  always @(*) begin
+    pend_valid_next = pend_valid_reg;
+    if (s_mem_wresp_valid && (s_mem_wresp_id < PEND_ENTRIES)) begin
+      pend_valid_next[s_mem_wresp_id] = 1'b0;
+    end
+    if (wr_accept) begin
+      pend_valid_next[wr_stage_pend_reg] = 1'b1;
+    end
+  end
+
+  assign wb_idle = (&wb_free) && !(|pend_valid_reg);
+  assign wr_err_event = s_mem_wresp_valid && s_mem_wresp_err;
+
+  // Read-after-write hazard
+  reg [WB_ENTRIES-1:0] rd_wb_match;
+
+  always @(*) begin
+    for (i = 0; i < WB_ENTRIES; i = i + 1) begin
+      rd_wb_match[i] = wb_sent[i] && (wb_line_reg[i] == rd_line);
+    end
+  end
+
+  // A send in this cycle is not yet in the entry state, so compare it directly
+  wire rd_send_match = wb_send_valid && (wb_send_line == rd_line);
+  wire rd_hazard = (|rd_wb_match) || (|rd_pend_match) || rd_send_match;
+
+  // Read issue
+  wire rd_data_take = s_mem_rdata_valid && buf_wr_ready;
+  wire rd_take = rd_valid && rd_ready;
+
+  assign rd_ready = !rd_out_valid_reg && (rd_count_reg != MAX_READS) && !rd_hazard;
+
+  assign m_mem_rd_valid = rd_out_valid_reg;
+  assign m_mem_rd_id = rd_out_entry_reg;
+  assign m_mem_rd_line = rd_out_line_reg;
+
+  always @(*) begin
+    rd_out_valid_next = rd_out_valid_reg;
+    if (m_mem_rd_valid && m_mem_rd_ready) begin
+      rd_out_valid_next = 1'b0;
+    end
+    if (rd_take) begin
+      rd_out_valid_next = 1'b1;
+    end
+  end
+
+  always @(*) begin
+    rd_count_next = rd_count_reg;
+    if (rd_take && !rd_data_take) begin
+      rd_count_next = rd_count_reg + 1'b1;
+    end else if (rd_data_take && !rd_take) begin
+      rd_count_next = rd_count_reg - 1'b1;
+    end
+  end
+
+  // Read data into the entry's slot
+  assign buf_wr_valid = s_mem_rdata_valid;
+  assign buf_wr_slot = {1'b0, s_mem_rdata_id};
+  assign buf_wr_data = s_mem_rdata;
+  assign buf_wr_err = s_mem_rdata_err;
+  assign s_mem_rdata_ready = buf_wr_ready;
+
+  assign rd_done_valid = rd_done_valid_reg;
+  assign rd_done_entry = rd_done_entry_reg;
+  assign rd_done_err = rd_done_err_reg;
+
+  // Control state
+  always @(posedge clk) begin
+    if (rst) begin
+      for (i = 0; i < WB_ENTRIES; i = i + 1) begin
+        wb_state_reg[i] <= WB_FREE;
+      end
+      pend_valid_reg     <= {PEND_ENTRIES{1'b0}};
+      wr_stage_valid_reg <= 1'b0;
+      buf_rd_hold_reg    <= 1'b0;
+      rd_out_valid_reg   <= 1'b0;
+      rd_count_reg       <= {READ_COUNT_W{1'b0}};
+      rd_done_valid_reg  <= 1'b0;
+    end else begin
+      for (i = 0; i < WB_ENTRIES; i = i + 1) begin
+        wb_state_reg[i] <= wb_state_next[i];
+      end
+      pend_valid_reg     <= pend_valid_next;
+      wr_stage_valid_reg <= wr_stage_valid_next;
+      buf_rd_hold_reg    <= buf_rd_valid && !buf_rd_ready;
+      rd_out_valid_reg   <= rd_out_valid_next;
+      rd_count_reg       <= rd_count_next;
+      rd_done_valid_reg  <= rd_data_take;
+    end
+  end
+
+  // Addresses and identifiers
+  always @(posedge clk) begin
+    wr_stage_pend_reg <= wr_stage_pend_next;
+    buf_rd_hold_index_reg <= buf_rd_index;
+    rd_done_entry_reg <= s_mem_rdata_id;
+    rd_done_err_reg <= s_mem_rdata_err;
+    if (rd_take) begin
+      rd_out_entry_reg <= rd_entry;
+      rd_out_line_reg  <= rd_line;
+    end
+    if (wb_send_valid) begin
+      wb_line_reg[wb_send_index] <= wb_send_line;
+    end
+    if (wr_accept) begin
+      pend_part_reg[wr_stage_pend_reg] <= head_part;
+    end
+  end
+
+  wire unused_ok = &{1'b0, order_in_ready, order_count};
+
+endmodule
