@@ -1,0 +1,1 @@
+rtl/slice/hyl_snoop_filter.v
