@@ -1,4 +1,3 @@
 rtl/mem/hyl_mem_handler.v
 rtl/mem/hyl_axi_mem_port.v
 rtl/cfg/hyl_apb_regs.v
-rtl/io/hyl_io_bridge.v
