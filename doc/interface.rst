@@ -467,18 +467,153 @@ needs no ordering between IDs.
 Coherent I/O port
 -----------------
 
-The I/O bridge is not built yet. Until it is, the port holds AWREADY, WREADY
-and ARREADY low and never drives BVALID or RVALID. The planned behaviour is
-as follows. Bursts of any size up to 256 bits are split into line
-operations. Reads are snooped with SnpOnce and do not allocate. A write
-acquires its line once all its data is in the bridge. The home invalidates
-every private copy, takes a hit way or one of at most two ways per set given
-by the I/O mask, and answers IoReady (with the current line as data for a
-partial write). The bridge merges the strobed bytes and commits the line with
-IoCommit, and the home answers IoDone. Writes with one ID are acquired one at
-a time and become visible in order. An IoReady with ``err`` set is answered
-with IoCancel, the write returns SLVERR, and the line is left as it was.
-FIXED bursts return SLVERR, and exclusive accesses get OKAY.
+The I/O port is an AXI4 slave with 256-bit data and 8-bit IDs. Behind it the
+I/O bridge is agent 8 on the core link. It splits every burst into line
+operations, runs each one against its home slice with the I/O messages of the
+link, and answers the master when the home has finished. AxCACHE, AxPROT and
+AxLOCK are ignored.
+
+Line operations
+~~~~~~~~~~~~~~~
+
+INCR and WRAP bursts of every size up to 256 bits and every length are
+accepted. The bridge follows the beat addresses of a burst by the AXI rules
+and starts a new line operation wherever two consecutive beats lie in
+different lines. A write burst also starts a new operation where a WRAP
+burst, still in the same line, comes back to the 32-byte half in which the
+current operation began. Some examples:
+
+=============================================  ====================================
+Burst                                          Line operations
+=============================================  ====================================
+INCR, two 32-byte beats at 0x1000              one, line 0x1000
+INCR, eight 4-byte beats at 0x1038             two, lines 0x1000 and 0x1040
+WRAP, four 32-byte beats at 0x1060             three, lines 0x1040, 0x1000, 0x1040
+WRAP write, sixteen 4-byte beats at 0x1024     two on line 0x1000, the second for
+                                               the last beat (0x1020)
+WRAP read of the same shape                    one, line 0x1000
+=============================================  ====================================
+
+The beat count comes from AxLEN, and WLAST is not checked. Write strobes
+outside the byte lanes of a beat are ignored. An INCR burst that crosses a
+4 KiB boundary, which AXI forbids, wraps within its page.
+
+Reads
+~~~~~
+
+Each line operation of a read sends IoRead (request opcode 4) with a class of
+service of 0. The home snoops an exclusive owner with SnpOnce, does not
+allocate, and returns the line as two data beats with grant "none". Once beat
+1 has arrived the bridge sends CompAck on the snoop-response channel with the
+slice and entry of the data beats.
+
+Read bursts are served strictly in the order they were accepted, whatever
+their IDs. IoReads leave in that order and, within a burst, in beat order, and
+R beats leave in that order too, so bursts never interleave on R. A narrow R
+beat carries the 32 bytes of the line that hold its address, so the lanes
+outside the transfer show the neighbouring bytes. A line whose data carries
+``err`` on either beat gives RRESP SLVERR and zero data on every beat that
+reads it, and the other lines of the burst are not affected. RRESP is OKAY
+otherwise, for exclusive reads as well.
+
+Writes
+~~~~~~
+
+A write operation acquires its line once all of its data is in the bridge. It
+sends IoWriteFull (opcode 6) when every byte of the line is strobed, and
+IoWritePartial (opcode 5) otherwise, even when no byte is strobed. The home
+invalidates every private copy and takes its way. It answers IoWriteFull with
+IoReady on the response channel (txid, slice, entry), and IoWritePartial with
+the current line as two data beats (grant "none", txid, slice, entry). The
+bridge merges the strobed bytes into that line and commits the whole line
+with IoCommit (upstream response opcode 2, slice, entry) and two data beats
+(kind 2, slice, entry, beat 0 first). IoCommit is sent no later than the first
+data beat, but the channels are separate, so the home must accept them in
+either order. The home writes the line and answers IoDone with the txid.
+
+If IoReady has ``err`` set, or either beat of a partial write's current line
+does, the bridge sends IoCancel (opcode 3, slice, entry) without data, and the
+line keeps its old contents. The operation still ends with IoDone.
+
+Writes with one ID are acquired one at a time. The bridge sends the next
+IoWrite of an ID only after the previous one has its IoReady (the response,
+or beat 1 of the current line), and it commits each write as soon as its
+IoReady arrives, without waiting for any other operation. Writes with one ID
+therefore become visible in the order of their data. Writes with different
+IDs are acquired in any order and in parallel. Note that one ID can have at
+most one write waiting for IoReady, so an ID writes at most one line per
+IoWrite-to-IoReady round trip.
+
+B is sent once per burst, after IoDone of every line operation of the burst.
+Bursts with one ID get B in AW order, and Bs of different IDs leave in any
+order. BRESP is SLVERR when the burst was refused (below), when any of its
+operations was cancelled, or when any of its IoDones carried ``err``, and
+OKAY otherwise. A burst answered with SLVERR may still have written its other
+lines.
+
+Refused bursts and exclusive accesses
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+FIXED bursts, the reserved burst type, AxSIZE above 5, and WRAP bursts of a
+length other than 2, 4, 8 or 16 beats or with a start address not aligned to
+the size are refused. They send no line operation. A refused read returns
+AxLEN + 1 beats with RRESP SLVERR and zero data. A refused write accepts and
+drops all its data, then returns SLVERR. Both keep their place in the order of
+their ID.
+
+The bridge has no exclusive monitor. An exclusive access (AxLOCK set) is
+performed as a normal one and answered OKAY, never EXOKAY, which tells the
+master that the exclusive access failed.
+
+Limits, credits and txids
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+==========================================================  =====
+Resource                                                     Count
+==========================================================  =====
+Line reads in flight (IoRead to CompAck)                     16
+Accepted read bursts waiting for their R beats               16
+Line writes held (first data beat to IoDone)                 16
+Write bursts waiting for B (first data beat to B accepted)   16
+Downstream response credits offered by the bridge            4
+Downstream data credits offered by the bridge                4
+==========================================================  =====
+
+The bridge keeps the core's upstream credit rules on the request, response,
+snoop-response and data channels. It sinks every downstream flit in the cycle
+it arrives, so it returns its whole downstream depth one credit per cycle
+after reset and then one credit in the cycle after each flit.
+
+A txid is unique among the bridge's operations in flight. A read holds its
+txid from IoRead until its CompAck is sent, and a write from IoWrite until
+IoDone. Bit 4 of the txid is set for a write, bits 3:0 name the bridge's slot,
+and bit 5 is zero.
+
+Reset
+~~~~~
+
+AWREADY, WREADY and ARREADY are low in reset and stay low until the fabric
+returns the bridge's first request credit, which happens once every slice has
+cleared its arrays. BVALID and RVALID are low in reset. A reset drops every
+burst and line operation in flight.
+
+Meetings on one line
+~~~~~~~~~~~~~~~~~~~~
+
+=================================================  =========================================================
+Meeting                                            Outcome
+=================================================  =========================================================
+Two writes with one ID to one line                 Visible in the order of their data.
+Writes with different IDs to one line              Visible in the order the home acquires them, which is
+                                                   free.
+A read and a write in flight on one line           The read sees the line before or after the write. The
+                                                   order is free, as AXI does not order reads and writes.
+A read accepted after the B of a write             The read sees the write.
+A read burst across lines that a write changes     Each line is read once at its own time, so one burst can
+                                                   show some lines before the write and some after it.
+A core holds the line M when a write acquires it   The home invalidates the copy first, and a partial write
+                                                   merges into the core's dirty data.
+=================================================  =========================================================
 
 Registers
 ---------

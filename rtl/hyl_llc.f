@@ -12,5 +12,5 @@ rtl/fabric/hyl_fabric.v
 rtl/mem/hyl_mem_handler.v
 rtl/mem/hyl_axi_mem_port.v
 rtl/cfg/hyl_apb_regs.v
-rtl/io/hyl_io_bridge.v
+-f rtl/io/io.f
 rtl/top/hyl_llc_top.v

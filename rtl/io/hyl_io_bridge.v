@@ -1,10 +1,9 @@
 `include "hyl_defs.vh"
 
-// Placeholder for the coherent I/O bridge. The AXI4 slave accepts nothing and
-// the bridge sends nothing into the fabric. It still behaves as a sink of
-// depth two on its downstream channels: it returns those credits after reset
-// and one more for every flit that arrives, which it drops, so the fabric
-// never waits on agent 8.
+// Coherent I/O bridge, agent 8 on the fabric. AXI4 bursts are split into line
+// operations, reads in hyl_io_read and writes in hyl_io_write, which share
+// the request channel here. The bridge sinks every downstream flit in the
+// cycle it arrives, so it returns each credit in the next cycle.
 module hyl_io_bridge (
     input wire clk,
     input wire rst,
@@ -69,90 +68,187 @@ module hyl_io_bridge (
     output wire                   s_ddat_credit
 );
 
-  localparam [1:0] SINK_DEPTH = 2'd2;
+  localparam DOWN_DEPTH_W = 3;
+  localparam [DOWN_DEPTH_W-1:0] DRSP_DEPTH = 3'd4;
+  localparam [DOWN_DEPTH_W-1:0] DDAT_DEPTH = 3'd4;
+  localparam REQ_CREDIT_W = 3;
+  localparam TXID_WRITE_BIT = 4;
 
-  // AXI slave, never ready and never responding
-  assign s_io_awready = 1'b0;
-  assign s_io_wready = 1'b0;
-  assign s_io_arready = 1'b0;
-  assign s_io_bvalid = 1'b0;
-  assign s_io_bid = {`HYL_IO_ID_W{1'b0}};
-  assign s_io_bresp = 2'b00;
-  assign s_io_rvalid = 1'b0;
-  assign s_io_rid = {`HYL_IO_ID_W{1'b0}};
-  assign s_io_rdata = {`HYL_IO_DATA_W{1'b0}};
-  assign s_io_rresp = 2'b00;
-  assign s_io_rlast = 1'b0;
-
-  // Upstream channels idle
-  assign m_req_valid = 1'b0;
-  assign m_req_flit = {`HYL_REQ_W{1'b0}};
-  assign m_ursp_valid = 1'b0;
-  assign m_ursp_flit = {`HYL_URSP_W{1'b0}};
-  assign m_srsp_valid = 1'b0;
-  assign m_srsp_flit = {`HYL_SRSP_W{1'b0}};
-  assign m_udat_valid = 1'b0;
-  assign m_udat_flit = {`HYL_UDAT_W{1'b0}};
-
-  // Downstream credits: the initial depth after reset, then one per flit
-  reg [1:0] drsp_initial_reg;
-  reg [1:0] ddat_initial_reg;
-  reg drsp_credit_reg;
-  reg ddat_credit_reg;
+  // The slices return their first credits once their arrays are clear
+  reg link_up_reg;
 
   always @(posedge clk) begin
     if (rst) begin
-      drsp_initial_reg <= SINK_DEPTH;
-      ddat_initial_reg <= SINK_DEPTH;
-      drsp_credit_reg  <= 1'b0;
-      ddat_credit_reg  <= 1'b0;
+      link_up_reg <= 1'b0;
+    end else if (m_req_credit) begin
+      link_up_reg <= 1'b1;
+    end
+  end
+
+  // Downstream flits by kind of operation
+  wire [`HYL_TXID_W-1:0] ddat_txid = s_ddat_flit[`HYL_DDAT_TXID];
+  wire ddat_write = ddat_txid[TXID_WRITE_BIT];
+
+  // ---------------------------------------------------------------------------
+  // Reads and writes
+
+  wire rd_req_valid;
+  wire [`HYL_LINE_W-1:0] rd_req_line;
+  wire [`HYL_TXID_W-1:0] rd_req_txid;
+  wire rd_req_take;
+  wire wr_req_valid;
+  wire [`HYL_LINE_W-1:0] wr_req_line;
+  wire [`HYL_TXID_W-1:0] wr_req_txid;
+  wire wr_req_full;
+  wire wr_req_take;
+
+  hyl_io_read u_read (
+      .clk          (clk),
+      .rst          (rst),
+      .link_up      (link_up_reg),
+      .s_io_arvalid (s_io_arvalid),
+      .s_io_arready (s_io_arready),
+      .s_io_arid    (s_io_arid),
+      .s_io_araddr  (s_io_araddr),
+      .s_io_arlen   (s_io_arlen),
+      .s_io_arsize  (s_io_arsize),
+      .s_io_arburst (s_io_arburst),
+      .s_io_rvalid  (s_io_rvalid),
+      .s_io_rready  (s_io_rready),
+      .s_io_rid     (s_io_rid),
+      .s_io_rdata   (s_io_rdata),
+      .s_io_rresp   (s_io_rresp),
+      .s_io_rlast   (s_io_rlast),
+      .req_valid    (rd_req_valid),
+      .req_line     (rd_req_line),
+      .req_txid     (rd_req_txid),
+      .req_take     (rd_req_take),
+      .data_valid   (s_ddat_valid && !ddat_write),
+      .data_flit    (s_ddat_flit),
+      .m_srsp_valid (m_srsp_valid),
+      .m_srsp_flit  (m_srsp_flit),
+      .m_srsp_credit(m_srsp_credit)
+  );
+
+  hyl_io_write u_write (
+      .clk          (clk),
+      .rst          (rst),
+      .link_up      (link_up_reg),
+      .s_io_awvalid (s_io_awvalid),
+      .s_io_awready (s_io_awready),
+      .s_io_awid    (s_io_awid),
+      .s_io_awaddr  (s_io_awaddr),
+      .s_io_awlen   (s_io_awlen),
+      .s_io_awsize  (s_io_awsize),
+      .s_io_awburst (s_io_awburst),
+      .s_io_wvalid  (s_io_wvalid),
+      .s_io_wready  (s_io_wready),
+      .s_io_wdata   (s_io_wdata),
+      .s_io_wstrb   (s_io_wstrb),
+      .s_io_bvalid  (s_io_bvalid),
+      .s_io_bready  (s_io_bready),
+      .s_io_bid     (s_io_bid),
+      .s_io_bresp   (s_io_bresp),
+      .req_valid    (wr_req_valid),
+      .req_line     (wr_req_line),
+      .req_txid     (wr_req_txid),
+      .req_full     (wr_req_full),
+      .req_take     (wr_req_take),
+      .rsp_valid    (s_drsp_valid),
+      .rsp_flit     (s_drsp_flit),
+      .data_valid   (s_ddat_valid && ddat_write),
+      .data_flit    (s_ddat_flit),
+      .m_ursp_valid (m_ursp_valid),
+      .m_ursp_flit  (m_ursp_flit),
+      .m_ursp_credit(m_ursp_credit),
+      .m_udat_valid (m_udat_valid),
+      .m_udat_flit  (m_udat_flit),
+      .m_udat_credit(m_udat_credit)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Request channel, reads and writes in turn
+
+  wire req_credit_ok;
+  reg last_write_reg;
+  reg req_valid_reg;
+  reg [`HYL_REQ_W-1:0] req_flit_reg;
+
+  wire pick_write = wr_req_valid && (!rd_req_valid || !last_write_reg);
+  wire req_go = req_credit_ok && (rd_req_valid || wr_req_valid);
+  wire [`HYL_REQ_OP_W-1:0] wr_op = wr_req_full ? `HYL_REQ_IO_WRITE_FULL : `HYL_REQ_IO_WRITE_PART;
+
+  assign rd_req_take = req_go && !pick_write;
+  assign wr_req_take = req_go && pick_write;
+
+  hyl_io_credit #(
+      .COUNT_W(REQ_CREDIT_W)
+  ) u_req_credit (
+      .clk      (clk),
+      .rst      (rst),
+      .credit   (m_req_credit),
+      .take     (req_go),
+      .available(req_credit_ok)
+  );
+
+  always @(posedge clk) begin
+    if (rst) begin
+      req_valid_reg  <= 1'b0;
+      last_write_reg <= 1'b0;
     end else begin
-      drsp_credit_reg <= s_drsp_valid || (drsp_initial_reg != 2'd0);
-      ddat_credit_reg <= s_ddat_valid || (ddat_initial_reg != 2'd0);
-      if (!s_drsp_valid && (drsp_initial_reg != 2'd0)) begin
-        drsp_initial_reg <= drsp_initial_reg - 1'b1;
-      end
-      if (!s_ddat_valid && (ddat_initial_reg != 2'd0)) begin
-        ddat_initial_reg <= ddat_initial_reg - 1'b1;
+      req_valid_reg <= req_go;
+      if (req_go) begin
+        last_write_reg <= pick_write;
       end
     end
   end
 
-  assign s_drsp_credit = drsp_credit_reg;
-  assign s_ddat_credit = ddat_credit_reg;
+  always @(posedge clk) begin
+    if (req_go) begin
+      req_flit_reg <= pick_write ?
+          {{`HYL_COS_W{1'b0}}, wr_req_txid, wr_req_line, wr_op} :
+          {{`HYL_COS_W{1'b0}}, rd_req_txid, rd_req_line, `HYL_REQ_IO_READ};
+    end
+  end
 
+  assign m_req_valid = req_valid_reg;
+  assign m_req_flit  = req_flit_reg;
+
+  // ---------------------------------------------------------------------------
+  // Downstream credits: the whole depth after reset, then one per flit
+
+  reg [DOWN_DEPTH_W-1:0] drsp_owed_reg;
+  reg [DOWN_DEPTH_W-1:0] ddat_owed_reg;
+
+  wire drsp_return = (drsp_owed_reg != {DOWN_DEPTH_W{1'b0}}) && !rst;
+  wire ddat_return = (ddat_owed_reg != {DOWN_DEPTH_W{1'b0}}) && !rst;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      drsp_owed_reg <= DRSP_DEPTH;
+      ddat_owed_reg <= DDAT_DEPTH;
+    end else begin
+      drsp_owed_reg <= drsp_owed_reg + {{(DOWN_DEPTH_W - 1) {1'b0}}, s_drsp_valid} -
+          {{(DOWN_DEPTH_W - 1) {1'b0}}, drsp_return};
+      ddat_owed_reg <= ddat_owed_reg + {{(DOWN_DEPTH_W - 1) {1'b0}}, s_ddat_valid} -
+          {{(DOWN_DEPTH_W - 1) {1'b0}}, ddat_return};
+    end
+  end
+
+  assign s_drsp_credit = drsp_return;
+  assign s_ddat_credit = ddat_return;
+
+  // AxLOCK, AxCACHE and AxPROT change nothing here, and the beat count of the
+  // burst, not WLAST, ends the write data
   wire unused_ok = &{
     1'b0,
-    s_io_awvalid,
-    s_io_awid,
-    s_io_awaddr,
-    s_io_awlen,
-    s_io_awsize,
-    s_io_awburst,
     s_io_awlock,
     s_io_awcache,
     s_io_awprot,
-    s_io_wvalid,
-    s_io_wdata,
-    s_io_wstrb,
-    s_io_wlast,
-    s_io_bready,
-    s_io_arvalid,
-    s_io_arid,
-    s_io_araddr,
-    s_io_arlen,
-    s_io_arsize,
-    s_io_arburst,
     s_io_arlock,
     s_io_arcache,
     s_io_arprot,
-    s_io_rready,
-    m_req_credit,
-    m_ursp_credit,
-    m_srsp_credit,
-    m_udat_credit,
-    s_drsp_flit,
-    s_ddat_flit
+    s_io_wlast
   };
 
 endmodule
