@@ -187,4 +187,31 @@
 `define HYL_EVT_ECC_CORRECTED 6
 `define HYL_EVT_PARK 7
 
+// Slice-internal codes: pass kinds, data-array use, decide actions, wait reasons
+`define HYL_SLICE_CODES
+`define HYL_ID_W 6
+`define HYL_PASS_W 3
+`define HYL_PASS_REQ 3'd0
+`define HYL_PASS_EVICT 3'd1
+`define HYL_PASS_SNPDONE 3'd2
+`define HYL_PASS_FILL 3'd3
+`define HYL_PASS_VICT 3'd4
+`define HYL_PASS_FIX 3'd5
+`define HYL_DUSE_W 2
+`define HYL_DUSE_NONE 2'd0
+`define HYL_DUSE_READ 2'd1
+`define HYL_DUSE_WRITE 2'd2
+`define HYL_ACT_W 3
+`define HYL_ACT_NOP 3'd0
+`define HYL_ACT_PARK 3'd1
+`define HYL_ACT_GRANT 3'd2
+`define HYL_ACT_SNOOP 3'd3
+`define HYL_ACT_MISS 3'd4
+`define HYL_ACT_DONE 3'd5
+`define HYL_WAIT_W 2
+`define HYL_WAIT_SET 2'd0
+`define HYL_WAIT_WB 2'd1
+`define HYL_WAIT_SNPQ 2'd2
+`define HYL_POS_W 6
+
 `endif

@@ -1,0 +1,165 @@
+// Bound checker for hyl_tracker
+`include "hyl_defs.vh"
+
+module hyl_tracker_chk #(
+    parameter int NUM_ENT = `HYL_ENTRIES,
+    parameter int NUM_ALL = `HYL_ENTRIES + `HYL_NUM_CORES
+) (
+    input logic                                clk,
+    input logic                                rst,
+    input logic [                 NUM_ALL-1:0] e_valid,
+    input logic [             `HYL_LINE_W-1:0] e_line         [NUM_ALL],
+    input logic [                 NUM_ALL-1:0] e_joined,
+    input logic [                 NUM_ALL-1:0] e_tail,
+    input logic [                 NUM_ALL-1:0] e_line_head,
+    input logic [                         5:0] e_pred         [NUM_ALL],
+    input logic [                         3:0] e_snp_count    [NUM_ALL],
+    input logic                                s_req_valid,
+    input logic                                s_req_ready,
+    input logic                                alloc_valid,
+    input logic [                         5:0] alloc_entry,
+    input logic                                retire_valid,
+    input logic [                         5:0] retire_entry,
+    input logic                                snp_resp_take,
+    input logic [            `HYL_ENTRY_W-1:0] srsp_entry,
+    input logic                                out_rd_valid,
+    input logic                                out_rd_ready,
+    input logic                                m_drsp_valid,
+    input logic                                m_drsp_ready,
+    input logic [`HYL_AGENT_W+`HYL_DRSP_W-1:0] m_drsp_flit,
+    input logic                                rd_valid,
+    input logic                                rd_ready,
+    input logic [            `HYL_ENTRY_W-1:0] rd_entry,
+    input logic                                read_push,
+    input logic                                read_fifo_ready
+);
+
+  // Line lists
+  logic two_active;
+  logic two_tails;
+  logic bad_pred;
+  logic shared_pred;
+
+  always_comb begin
+    two_active  = 1'b0;
+    two_tails   = 1'b0;
+    bad_pred    = 1'b0;
+    shared_pred = 1'b0;
+    for (int i = 0; i < NUM_ALL; i++) begin
+      if (e_joined[i] && !e_line_head[i]) begin
+        if ((int'(e_pred[i]) >= NUM_ALL) || (int'(e_pred[i]) == i) || !e_joined[e_pred[i]] ||
+            (e_line[e_pred[i]] != e_line[i])) begin
+          bad_pred = 1'b1;
+        end
+      end
+      for (int j = i + 1; j < NUM_ALL; j++) begin
+        if (e_line_head[i] && e_line_head[j] && (e_line[i] == e_line[j])) begin
+          two_active = 1'b1;
+        end
+        if (e_tail[i] && e_tail[j] && (e_line[i] == e_line[j])) begin
+          two_tails = 1'b1;
+        end
+        if (e_joined[i] && !e_line_head[i] && e_joined[j] && !e_line_head[j] &&
+            (e_pred[i] == e_pred[j])) begin
+          shared_pred = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_one_active_per_line :
+  assert property (@(posedge clk) disable iff (rst) !two_active)
+  else $error("hyl_tracker: two active transactions on one line");
+
+  a_one_tail_per_line :
+  assert property (@(posedge clk) disable iff (rst) !two_tails)
+  else $error("hyl_tracker: a line list has two tails");
+
+  a_pred_consistent :
+  assert property (@(posedge clk) disable iff (rst) !bad_pred)
+  else $error("hyl_tracker: a waiting entry's predecessor is not on its line");
+
+  a_one_successor :
+  assert property (@(posedge clk) disable iff (rst) !shared_pred)
+  else $error("hyl_tracker: two entries wait for the same predecessor");
+
+  // Allocation and retirement
+  a_ready_needs_free :
+  assert property (@(posedge clk) disable iff (rst) s_req_ready |-> !(&e_valid[NUM_ENT-1:0]))
+  else $error("hyl_tracker: request ready with every entry taken");
+
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (rst) alloc_valid |-> !e_valid[alloc_entry])
+  else $error("hyl_tracker: entry %0d allocated while in use", alloc_entry);
+
+  a_entry_count :
+  assert property (@(posedge clk) disable iff (rst) $countones(e_valid[NUM_ENT-1:0]) <= NUM_ENT)
+  else $error("hyl_tracker: more than %0d entries in use", NUM_ENT);
+
+  a_retire_valid :
+  assert property (@(posedge clk) disable iff (rst) retire_valid |-> e_valid[retire_entry])
+  else $error("hyl_tracker: entry %0d retired while free", retire_entry);
+
+  // Snoop responses
+  a_snoop_count :
+  assert property (@(posedge clk) disable iff (rst)
+      snp_resp_take |-> (e_snp_count[{1'b0, srsp_entry}] != 4'd0))
+  else $error("hyl_tracker: snoop response count of entry %0d underflows", srsp_entry);
+
+  // Buffer reads for read data are never refused
+  a_out_rd_taken :
+  assert property (@(posedge clk) disable iff (rst) out_rd_valid |-> out_rd_ready)
+  else $error("hyl_tracker: read-data buffer read refused");
+
+  // Handshakes
+  a_drsp_stable :
+  assert property (@(posedge clk) disable iff (rst)
+      m_drsp_valid && !m_drsp_ready |=> m_drsp_valid && $stable(
+      m_drsp_flit
+  ))
+  else $error("hyl_tracker: response flit changed before it was taken");
+
+  a_read_stable :
+  assert property (@(posedge clk) disable iff (rst) rd_valid && !rd_ready |=> rd_valid && $stable(
+      rd_entry
+  ))
+  else $error("hyl_tracker: memory read changed before it was taken");
+
+  a_read_queue_room :
+  assert property (@(posedge clk) disable iff (rst) read_push |-> read_fifo_ready)
+  else $error("hyl_tracker: memory read queue overflow");
+
+  c_request_waits :
+  cover property (@(posedge clk) disable iff (rst) s_req_valid && !s_req_ready);
+
+endmodule
+
+bind hyl_tracker hyl_tracker_chk u_hyl_tracker_chk (
+    .clk            (clk),
+    .rst            (rst),
+    .e_valid        (e_valid),
+    .e_line         (e_line),
+    .e_joined       (e_joined),
+    .e_tail         (e_tail),
+    .e_line_head    (e_line_head),
+    .e_pred         (e_pred),
+    .e_snp_count    (e_snp_count),
+    .s_req_valid    (s_req_valid),
+    .s_req_ready    (s_req_ready),
+    .alloc_valid    (alloc_valid),
+    .alloc_entry    (alloc_entry),
+    .retire_valid   (retire_valid),
+    .retire_entry   (retire_entry),
+    .snp_resp_take  (snp_resp_take),
+    .srsp_entry     (srsp_entry),
+    .out_rd_valid   (out_rd_valid),
+    .out_rd_ready   (out_rd_ready),
+    .m_drsp_valid   (m_drsp_valid),
+    .m_drsp_ready   (m_drsp_ready),
+    .m_drsp_flit    (m_drsp_flit),
+    .rd_valid       (rd_valid),
+    .rd_ready       (rd_ready),
+    .rd_entry       (rd_entry),
+    .read_push      (read_push),
+    .read_fifo_ready(read_fifo_ready)
+);

@@ -1,0 +1,608 @@
+`include "hyl_defs.vh"
+
+// One slice under random traffic from eight L2 models that hold real MESIF
+// state and data, checked against a golden memory. A small set range keeps the
+// sets full, so replacement, back-invalidation, parking on locked ways, class
+// masks changing under traffic, writeback buffer pressure and memory and ECC
+// errors all meet on the same lines.
+module tb_tracker;
+
+  parameter int SET_W = 4;
+  parameter int NLINES = 40;
+  parameter int OPS = 3000;
+  parameter int SET_SPAN = 2;
+  parameter int MASKS = 2;
+  parameter int RDERR = 2;
+  parameter int ECCERR = 1;
+  parameter int MEM_STALL = 4;
+  parameter int WATCHDOG = 400000;
+  localparam int SLICE_ID = 0;
+
+  localparam logic [1:0] GRANT_F = `HYL_GRANT_F;
+  localparam logic [1:0] GRANT_E = `HYL_GRANT_E;
+  localparam logic [1:0] GRANT_M = `HYL_GRANT_M;
+  localparam logic [1:0] GRANT_NONE = `HYL_GRANT_NONE;
+  localparam logic [2:0] OP_READ_SHARED = `HYL_REQ_READ_SHARED;
+  localparam logic [2:0] OP_READ_UNIQUE = `HYL_REQ_READ_UNIQUE;
+  localparam logic [2:0] OP_UPGRADE = `HYL_REQ_UPGRADE;
+  localparam logic [1:0] URSP_WRITE_BACK = `HYL_URSP_WRITE_BACK;
+  localparam logic [1:0] URSP_EVICT_CLEAN = `HYL_URSP_EVICT_CLEAN;
+  localparam logic [1:0] UDAT_WRITE_BACK = `HYL_UDAT_WRITE_BACK;
+  localparam logic [1:0] UDAT_SNOOP = `HYL_UDAT_SNOOP;
+  localparam logic SRSP_RESP = `HYL_SRSP_SNP_RESP;
+  localparam logic SRSP_ACK = `HYL_SRSP_COMP_ACK;
+  localparam logic [1:0] FINAL_I = `HYL_FINAL_I;
+  localparam logic [1:0] FINAL_S = `HYL_FINAL_S;
+  localparam logic [1:0] FINAL_KEEP = `HYL_FINAL_KEEP;
+  localparam logic [1:0] SNP_SHARED = `HYL_SNP_SHARED;
+  localparam logic [1:0] SNP_UNIQUE = `HYL_SNP_UNIQUE;
+  localparam logic [1:0] SNP_INV = `HYL_SNP_INV;
+  localparam logic [1:0] DRSP_COMP = `HYL_DRSP_COMP;
+  localparam logic [1:0] DRSP_WB_ACK = `HYL_DRSP_WB_ACK;
+  localparam logic [2:0] MY_SLICE = SLICE_ID;
+
+  bit   clk = 0;
+  logic rst = 1;
+  int   cycle = 0;
+
+  always #5 clk = ~clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Slice ports
+  logic init_done;
+  logic s_req_valid;
+  logic s_req_ready;
+  logic [`HYL_AGENT_W+`HYL_REQ_W-1:0] s_req_flit;
+  logic s_ursp_valid;
+  logic s_ursp_ready;
+  logic [`HYL_AGENT_W+`HYL_URSP_W-1:0] s_ursp_flit;
+  logic s_srsp_valid;
+  logic s_srsp_ready;
+  logic [`HYL_AGENT_W+`HYL_SRSP_W-1:0] s_srsp_flit;
+  logic s_udat_valid;
+  logic s_udat_ready;
+  logic [`HYL_AGENT_W+`HYL_UDAT_W-1:0] s_udat_flit;
+  logic m_snp_valid;
+  logic m_snp_ready;
+  logic [`HYL_CORE_W+`HYL_SNP_W-1:0] m_snp_flit;
+  logic m_drsp_valid;
+  logic m_drsp_ready;
+  logic [`HYL_AGENT_W+`HYL_DRSP_W-1:0] m_drsp_flit;
+  logic [`HYL_NUM_AGENTS-1:0] m_ddat_req;
+  logic m_ddat_go;
+  logic [`HYL_AGENT_W-1:0] m_ddat_go_agent;
+  logic m_ddat_valid;
+  logic [`HYL_DDAT_W-1:0] m_ddat_flit;
+  logic m_mem_rd_valid;
+  logic m_mem_rd_ready;
+  logic [`HYL_ENTRY_W-1:0] m_mem_rd_id;
+  logic [`HYL_LINE_W-1:0] m_mem_rd_line;
+  logic s_mem_rdata_valid;
+  logic s_mem_rdata_ready;
+  logic [`HYL_ENTRY_W-1:0] s_mem_rdata_id;
+  logic [`HYL_MEM_DATA_W-1:0] s_mem_rdata;
+  logic s_mem_rdata_err;
+  logic m_mem_wr_valid;
+  logic m_mem_wr_ready;
+  logic [4:0] m_mem_wr_id;
+  logic [`HYL_LINE_W-1:0] m_mem_wr_line;
+  logic [`HYL_MEM_DATA_W-1:0] m_mem_wr_data;
+  logic s_mem_wresp_valid;
+  logic [4:0] s_mem_wresp_id;
+  logic s_mem_wresp_err;
+  logic [`HYL_EVT_W-1:0] evt;
+  logic ecc_err_valid;
+  logic [1:0] ecc_err_bank;
+  logic [12:0] ecc_err_row;
+  logic mem_wr_err;
+
+  // Class masks of one, two and four ways, rewritten now and then
+  logic [`HYL_COS_MASKS_W-1:0] cos_masks = (MASKS != 0) ?
+      {16'hffff, 16'h00f0, 16'h0006, 16'h0001} : {4{16'hffff}};
+  logic mask_update = 1'b0;
+
+  always @(posedge clk) begin
+    mask_update <= 1'b0;
+    if ((MASKS > 1) && ($urandom_range(0, 499) == 0)) begin
+      cos_masks[16*$urandom_range(
+          0, 2
+      )+:16] <= 16'(1 << $urandom_range(
+          0, 15
+      )) | 16'(1 << $urandom_range(
+          0, 15
+      ));
+      mask_update <= 1'b1;
+    end
+  end
+
+  hyl_slice #(
+      .SLICE_ID (SLICE_ID),
+      .INCLUSIVE(1),
+      .SET_W    (SET_W)
+  ) dut (
+      .clk              (clk),
+      .rst              (rst),
+      .init_done        (init_done),
+      .s_req_valid      (s_req_valid),
+      .s_req_ready      (s_req_ready),
+      .s_req_flit       (s_req_flit),
+      .s_ursp_valid     (s_ursp_valid),
+      .s_ursp_ready     (s_ursp_ready),
+      .s_ursp_flit      (s_ursp_flit),
+      .s_srsp_valid     (s_srsp_valid),
+      .s_srsp_ready     (s_srsp_ready),
+      .s_srsp_flit      (s_srsp_flit),
+      .s_udat_valid     (s_udat_valid),
+      .s_udat_ready     (s_udat_ready),
+      .s_udat_flit      (s_udat_flit),
+      .m_snp_valid      (m_snp_valid),
+      .m_snp_ready      (m_snp_ready),
+      .m_snp_flit       (m_snp_flit),
+      .m_drsp_valid     (m_drsp_valid),
+      .m_drsp_ready     (m_drsp_ready),
+      .m_drsp_flit      (m_drsp_flit),
+      .m_ddat_req       (m_ddat_req),
+      .m_ddat_go        (m_ddat_go),
+      .m_ddat_go_agent  (m_ddat_go_agent),
+      .m_ddat_valid     (m_ddat_valid),
+      .m_ddat_flit      (m_ddat_flit),
+      .m_mem_rd_valid   (m_mem_rd_valid),
+      .m_mem_rd_ready   (m_mem_rd_ready),
+      .m_mem_rd_id      (m_mem_rd_id),
+      .m_mem_rd_line    (m_mem_rd_line),
+      .s_mem_rdata_valid(s_mem_rdata_valid),
+      .s_mem_rdata_ready(s_mem_rdata_ready),
+      .s_mem_rdata_id   (s_mem_rdata_id),
+      .s_mem_rdata      (s_mem_rdata),
+      .s_mem_rdata_err  (s_mem_rdata_err),
+      .m_mem_wr_valid   (m_mem_wr_valid),
+      .m_mem_wr_ready   (m_mem_wr_ready),
+      .m_mem_wr_id      (m_mem_wr_id),
+      .m_mem_wr_line    (m_mem_wr_line),
+      .m_mem_wr_data    (m_mem_wr_data),
+      .s_mem_wresp_valid(s_mem_wresp_valid),
+      .s_mem_wresp_id   (s_mem_wresp_id),
+      .s_mem_wresp_err  (s_mem_wresp_err),
+      .cfg_cos_masks    (cos_masks),
+      .cfg_io_mask      (16'h0003),
+      .cfg_repl_mode    (2'd2),
+      .cfg_mask_update  (mask_update),
+      .evt              (evt),
+      .ecc_err_valid    (ecc_err_valid),
+      .ecc_err_bank     (ecc_err_bank),
+      .ecc_err_row      (ecc_err_row),
+      .mem_wr_err       (mem_wr_err)
+  );
+
+  // Memory model
+  typedef struct {
+    int due;
+    logic [4:0] id;
+    logic [`HYL_LINE_W-1:0] line;
+  } mem_op_t;
+
+  logic [`HYL_MEM_DATA_W-1:0] mem[logic [`HYL_LINE_W-1:0]];
+  mem_op_t read_queue[$];
+  mem_op_t write_queue[$];
+
+  function automatic logic [`HYL_MEM_DATA_W-1:0] mem_get(logic [`HYL_LINE_W-1:0] line);
+    if (!mem.exists(line)) begin
+      mem[line] = {16{line[31:0] ^ 32'h5a5a0000}};
+    end
+    return mem[line];
+  endfunction
+
+  always @(posedge clk) begin
+    m_mem_rd_ready <= (MEM_STALL == 0) || ($urandom_range(0, 3) != 0);
+    m_mem_wr_ready <= (MEM_STALL == 0) || ($urandom_range(0, 8 * MEM_STALL - 1) == 0);
+  end
+
+  always @(posedge clk) begin
+    if (m_mem_rd_valid && m_mem_rd_ready) begin
+      read_queue.push_back('{cycle + 20 + $urandom_range(0, 30), m_mem_rd_id, m_mem_rd_line});
+    end
+    if (m_mem_wr_valid && m_mem_wr_ready) begin
+      mem[m_mem_wr_line] = m_mem_wr_data;
+      write_queue.push_back('{cycle + 10 + $urandom_range(0, 20), m_mem_wr_id, m_mem_wr_line});
+    end
+  end
+
+  always @(posedge clk) begin
+    s_mem_wresp_valid <= 1'b0;
+    if ((write_queue.size() > 0) && (write_queue[0].due <= cycle)) begin
+      s_mem_wresp_valid <= 1'b1;
+      s_mem_wresp_id <= write_queue[0].id;
+      s_mem_wresp_err <= 1'b0;
+      void'(write_queue.pop_front());
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!s_mem_rdata_valid || s_mem_rdata_ready) begin
+      s_mem_rdata_valid <= 1'b0;
+      foreach (read_queue[i]) begin
+        if (read_queue[i].due <= cycle) begin
+          s_mem_rdata_valid <= 1'b1;
+          s_mem_rdata_id <= read_queue[i].id;
+          s_mem_rdata <= mem_get(read_queue[i].line);
+          s_mem_rdata_err <= (RDERR > 0) && ($urandom_range(0, 99) < RDERR);
+          read_queue.delete(i);
+          break;
+        end
+      end
+    end
+  end
+
+  // Fabric stand-in: one queue per upstream class, and the read-data match
+  logic [ `HYL_AGENT_W+`HYL_REQ_W-1:0] req_queue [$];
+  logic [`HYL_AGENT_W+`HYL_URSP_W-1:0] ursp_queue[$];
+  logic [`HYL_AGENT_W+`HYL_SRSP_W-1:0] srsp_queue[$];
+  logic [`HYL_AGENT_W+`HYL_UDAT_W-1:0] udat_queue[$];
+
+  always @(posedge clk) begin
+    if (s_req_valid && s_req_ready) void'(req_queue.pop_front());
+    if (s_ursp_valid && s_ursp_ready) void'(ursp_queue.pop_front());
+    if (s_srsp_valid && s_srsp_ready) void'(srsp_queue.pop_front());
+    if (s_udat_valid && s_udat_ready) void'(udat_queue.pop_front());
+  end
+
+  always_comb begin
+    s_req_valid  = req_queue.size() > 0;
+    s_req_flit   = s_req_valid ? req_queue[0] : '0;
+    s_ursp_valid = ursp_queue.size() > 0;
+    s_ursp_flit  = s_ursp_valid ? ursp_queue[0] : '0;
+    s_srsp_valid = srsp_queue.size() > 0;
+    s_srsp_flit  = s_srsp_valid ? srsp_queue[0] : '0;
+    s_udat_valid = udat_queue.size() > 0;
+    s_udat_flit  = s_udat_valid ? udat_queue[0] : '0;
+  end
+
+  always @(posedge clk) begin
+    m_snp_ready  <= $urandom_range(0, 3) != 0;
+    m_drsp_ready <= $urandom_range(0, 3) != 0;
+  end
+
+  // A go answers a request of the cycle before, and never two cycles running
+  int go_pointer = 0;
+
+  always @(posedge clk) begin
+    m_ddat_go <= 1'b0;
+    if (!rst && !m_ddat_go) begin
+      for (int k = 0; k < `HYL_NUM_AGENTS; k++) begin
+        automatic int agent = (go_pointer + k) % `HYL_NUM_AGENTS;
+        if (m_ddat_req[agent] && ($urandom_range(0, 1) != 0)) begin
+          m_ddat_go <= 1'b1;
+          m_ddat_go_agent <= 4'(agent);
+          go_pointer = agent + 1;
+          break;
+        end
+      end
+    end
+  end
+
+  // L2 models
+  typedef enum {
+    I,
+    S,
+    E,
+    M,
+    F
+  } state_t;
+
+  state_t state[8][logic [`HYL_LINE_W-1:0]];
+  logic [`HYL_MEM_DATA_W-1:0] data[8][logic [`HYL_LINE_W-1:0]];
+  logic [`HYL_MEM_DATA_W-1:0] golden[logic [`HYL_LINE_W-1:0]];
+  bit poisoned[logic [`HYL_LINE_W-1:0]];
+  logic [`HYL_LINE_W-1:0] lines[NLINES];
+
+  bit busy[8];
+  logic [`HYL_LINE_W-1:0] busy_line[8];
+  logic [2:0] busy_op[8];
+  bit evict_busy[8];
+  logic [`HYL_LINE_W-1:0] evict_line[8];
+  bit evict_dirty[8];
+  logic [`HYL_MEM_DATA_W-1:0] evict_data[8];
+  logic [`HYL_BEAT_W-1:0] beat0[8];
+  bit have_beat0[8];
+
+  int errors = 0;
+  int done_ops = 0;
+  int grants = 0;
+  int threads_done = 0;
+
+  function automatic state_t state_of(int core, logic [`HYL_LINE_W-1:0] line);
+    return state[core].exists(line) ? state[core][line] : I;
+  endfunction
+
+  task automatic fail(string message);
+    $error("cycle %0d: %s", cycle, message);
+    errors++;
+    if (errors > 10) $fatal(1, "too many errors");
+  endtask
+
+  task automatic store(int core, logic [`HYL_LINE_W-1:0] line);
+    data[core][line] = {$urandom, $urandom, data[core][line][447:0]};
+    state[core][line] = M;
+    golden[line] = data[core][line];
+  endtask
+
+  task automatic comp_ack(int core, logic [`HYL_ENTRY_W-1:0] entry);
+    srsp_queue.push_back({4'(core), 1'b0, 1'b0, 2'b00, entry, MY_SLICE, SRSP_ACK});
+    busy[core] = 0;
+    done_ops++;
+  endtask
+
+  // Read data
+  always @(posedge clk) begin
+    if (m_ddat_valid) begin
+      automatic int core = m_ddat_flit[`HYL_DDAT_TXID];
+      automatic logic [`HYL_ENTRY_W-1:0] entry = m_ddat_flit[`HYL_DDAT_ENTRY];
+      automatic logic [1:0] grant = m_ddat_flit[`HYL_DDAT_GRANT];
+      automatic logic err = m_ddat_flit[`HYL_DDAT_ERR];
+      automatic logic [`HYL_LINE_W-1:0] line = busy_line[core];
+      if (!busy[core]) fail($sformatf("read data for idle core %0d", core));
+      if (!m_ddat_flit[`HYL_DDAT_BEAT]) begin
+        beat0[core] = m_ddat_flit[`HYL_DDAT_DATA];
+        have_beat0[core] = 1;
+      end else begin
+        automatic logic [`HYL_MEM_DATA_W-1:0] value = {m_ddat_flit[`HYL_DDAT_DATA], beat0[core]};
+        if (!have_beat0[core]) fail("beat 1 without beat 0");
+        have_beat0[core] = 0;
+        if (err) begin
+          if (grant != GRANT_NONE) fail("data with err carries a grant");
+          if ((RDERR == 0) && (ECCERR == 0)) fail("unexpected err data");
+          // The LLC copy of a line with an uncorrectable error stays unknown
+          if (ECCERR != 0) poisoned[line] = 1;
+          state[core][line] = I;
+          comp_ack(core, entry);
+        end else begin
+          if ((value !== golden[line]) && !poisoned.exists(line)) begin
+            fail($sformatf("core %0d line %h: data %h, expected %h", core, line, value, golden[line]
+                 ));
+          end
+          case (grant)
+            GRANT_F: state[core][line] = F;
+            GRANT_E: state[core][line] = E;
+            GRANT_M: state[core][line] = M;
+            default: fail("data without a grant");
+          endcase
+          if ((busy_op[core] == OP_READ_SHARED) && (grant == GRANT_M)) fail("M for ReadShared");
+          if ((busy_op[core] != OP_READ_SHARED) && (grant == GRANT_F))
+            fail("F for a unique request");
+          data[core][line] = value;
+          if (busy_op[core] != OP_READ_SHARED) store(core, line);
+          grants++;
+          comp_ack(core, entry);
+        end
+      end
+    end
+  end
+
+  // Responses
+  always @(posedge clk) begin
+    if (m_drsp_valid && m_drsp_ready) begin
+      automatic int core = m_drsp_flit[`HYL_DRSP_W+:`HYL_AGENT_W];
+      automatic logic [1:0] opcode = m_drsp_flit[`HYL_DRSP_OP];
+      automatic logic [`HYL_ENTRY_W-1:0] entry = m_drsp_flit[`HYL_DRSP_ENTRY];
+      automatic logic [`HYL_LINE_W-1:0] line = busy_line[core];
+      if (opcode == DRSP_WB_ACK) begin
+        if (!evict_busy[core]) fail("WbAck without an eviction");
+        evict_busy[core] = 0;
+      end else if (opcode == DRSP_COMP) begin
+        if (!busy[core] || (busy_op[core] != OP_UPGRADE)) fail("unexpected Comp");
+        if ((state_of(core, line) != S) && (state_of(core, line) != F)) begin
+          fail($sformatf("Comp to core %0d in state %0d", core, state_of(core, line)));
+        end
+        store(core, line);
+        grants++;
+        comp_ack(core, entry);
+      end
+    end
+  end
+
+  // Snoops, answered as the specification's snoop response table says
+  always @(posedge clk) begin
+    if (m_snp_valid && m_snp_ready) begin
+      automatic int core = m_snp_flit[`HYL_SNP_W+:`HYL_CORE_W];
+      automatic logic [1:0] opcode = m_snp_flit[`HYL_SNP_OP];
+      automatic logic [`HYL_LINE_W-1:0] line = m_snp_flit[`HYL_SNP_LINE];
+      automatic logic [`HYL_ENTRY_W-1:0] entry = m_snp_flit[`HYL_SNP_ENTRY];
+      automatic state_t current = state_of(core, line);
+      automatic bit with_data = 0;
+      automatic bit dirty = 0;
+      automatic logic [1:0] final_state = FINAL_I;
+      automatic logic [`HYL_MEM_DATA_W-1:0] value = data[core].exists(line) ? data[core][line] : '0;
+      if (evict_busy[core] && (evict_line[core] == line)) begin
+        with_data = evict_dirty[core];
+        dirty = evict_dirty[core];
+        value = evict_data[core];
+      end else begin
+        with_data = (current == M) || ((opcode != SNP_INV) && ((current == E) || (current == F)));
+        dirty = current == M;
+        if ((opcode == SNP_SHARED) && (current != I)) begin
+          final_state = FINAL_S;
+          state[core][line] = S;
+        end else if ((opcode == SNP_UNIQUE) || (opcode == SNP_INV)) begin
+          state[core][line] = I;
+        end else if (opcode != SNP_SHARED) begin
+          with_data   = current == M;
+          final_state = FINAL_KEEP;
+        end
+      end
+      srsp_queue.push_back({4'(core), dirty, with_data, final_state, entry, MY_SLICE, SRSP_RESP});
+      if (with_data) begin
+        udat_queue.push_back({4'(core), value[255:0], 1'b0, entry, MY_SLICE, UDAT_SNOOP});
+        udat_queue.push_back({4'(core), value[511:256], 1'b1, entry, MY_SLICE, UDAT_SNOOP});
+      end
+    end
+  end
+
+  // One core: loads, stores, upgrades, and silent and noisy evictions
+  task automatic core_thread(int core);
+    repeat (OPS) begin
+      automatic logic [`HYL_LINE_W-1:0] line = lines[$urandom_range(0, NLINES-1)];
+      automatic int pick = $urandom_range(0, 99);
+      automatic state_t current;
+      while (busy[core]) @(posedge clk);
+      repeat ($urandom_range(0, 6)) @(posedge clk);
+      if (evict_busy[core] && (evict_line[core] == line)) continue;
+      current = state_of(core, line);
+      if (current == I) begin
+        busy[core] = 1;
+        busy_line[core] = line;
+        busy_op[core] = (pick < 60) ? OP_READ_SHARED : OP_READ_UNIQUE;
+        req_queue.push_back({4'(core), 2'($urandom_range(0, 3)), 6'(core), line, busy_op[core]});
+      end else if (((current == S) || (current == F)) && (pick < 40)) begin
+        busy[core] = 1;
+        busy_line[core] = line;
+        busy_op[core] = OP_UPGRADE;
+        req_queue.push_back({4'(core), 2'b00, 6'(core), line, OP_UPGRADE});
+      end else if ((current == E) && (pick < 30)) begin
+        store(core, line);
+      end else if ((pick < 70) && (current != M)) begin
+        state[core][line] = I;
+      end else if (!evict_busy[core]) begin
+        evict_busy[core]  = 1;
+        evict_line[core]  = line;
+        evict_dirty[core] = current == M;
+        evict_data[core]  = data[core][line];
+        state[core][line] = I;
+        if (current == M) begin
+          ursp_queue.push_back({4'(core), 5'd0, 3'd0, line, URSP_WRITE_BACK});
+          udat_queue.push_back(
+              {4'(core), evict_data[core][255:0], 1'b0, 5'd0, MY_SLICE, UDAT_WRITE_BACK});
+          udat_queue.push_back(
+              {4'(core), evict_data[core][511:256], 1'b1, 5'd0, MY_SLICE, UDAT_WRITE_BACK});
+        end else begin
+          ursp_queue.push_back({4'(core), 5'd0, 3'd0, line, URSP_EVICT_CLEAN});
+        end
+      end
+    end
+  endtask
+
+  // One writer or many readers, and at most one F
+  always @(posedge clk) begin
+    if (!rst) begin
+      foreach (lines[k]) begin
+        automatic int owners = 0;
+        automatic int forwarders = 0;
+        automatic int sharers = 0;
+        for (int core = 0; core < 8; core++) begin
+          automatic state_t current = state_of(core, lines[k]);
+          if ((current == M) || (current == E)) owners++;
+          if (current == F) forwarders++;
+          if (current == S) sharers++;
+        end
+        if ((owners > 1) || ((owners == 1) && (forwarders + sharers > 0)) || (forwarders > 1)) begin
+          fail($sformatf(
+               "line %h: %0d owners, %0d forwarders, %0d sharers",
+               lines[k],
+               owners,
+               forwarders,
+               sharers
+               ));
+        end
+      end
+    end
+  end
+
+  // Double-bit errors in data array rows of the sets in use
+  always @(posedge clk) begin
+    if (!rst && init_done && (ECCERR != 0) && ($urandom_range(0, 2999) == 0)) begin
+      automatic int banks = ((SET_SPAN > 0) && (SET_SPAN < 4)) ? SET_SPAN : 4;
+      automatic logic [1:0] bank = 2'($urandom_range(0, banks - 1));
+      automatic logic [12:0] row = 13'($urandom_range(0, 31));
+      automatic int first = $urandom_range(0, 255);
+      automatic int second = (first / 64) * 64 + (first + 1) % 64;
+      dut.u_data_array.tb_flip(bank, row, 9'(first));
+      dut.u_data_array.tb_flip(bank, row, 9'(second));
+    end
+  end
+
+  // A dirty victim with an uncorrectable error goes to memory as it is
+  always @(posedge clk) begin
+    if (dut.da_done_valid && dut.da_done_err && (dut.da_done_slot >= `HYL_SLOT_WB_OUT)) begin
+      poisoned[dut.u_tracker.victim_line_reg[dut.da_done_slot-`HYL_SLOT_WB_OUT]] = 1;
+    end
+  end
+
+  // Event counts and the shortest request-to-beat time at the slice ports
+  int parks[4];
+  int retries = 0;
+  int victim_reads = 0;
+  int fixups = 0;
+  int back_invalidations = 0;
+  int request_cycle[8];
+  int min_latency = 1000;
+
+  always @(posedge clk) begin
+    if (!rst) begin
+      if (dut.w_parked) parks[dut.u_tracker.w_final_reason]++;
+      if (dut.w_valid && dut.w_retry && !dut.w_hold) retries++;
+      if (dut.w_valid && (dut.w_kind == 3'd4)) victim_reads++;
+      if (dut.w_valid && (dut.w_kind == 3'd5)) fixups++;
+      if (dut.job1_valid) back_invalidations++;
+      if (s_req_valid && s_req_ready) request_cycle[s_req_flit[`HYL_REQ_W+:3]] = cycle;
+      if (m_ddat_valid && !m_ddat_flit[`HYL_DDAT_BEAT]) begin
+        automatic int latency = cycle - request_cycle[m_ddat_flit[2:0]];
+        if (latency < min_latency) min_latency = latency;
+      end
+    end
+  end
+
+  initial begin
+    automatic int count = 0;
+    while (count < NLINES) begin
+      automatic logic [`HYL_LINE_W-1:0] line = {$urandom, $urandom} & 42'h0000fffffff;
+      automatic bit seen = 0;
+      if (SET_SPAN > 0) line[SET_W-1:0] = SET_W'($urandom_range(0, SET_SPAN - 1));
+      for (int k = 0; k < count; k++) begin
+        if (lines[k] == line) seen = 1;
+      end
+      if ((`HYL_SLICE_OF(line) == MY_SLICE) && !seen) begin
+        lines[count] = line;
+        golden[line] = mem_get(line);
+        count++;
+      end
+    end
+
+    repeat (5) @(posedge clk);
+    rst = 0;
+    wait (init_done);
+
+    for (int core = 0; core < 8; core++) begin
+      fork
+        automatic int index = core;
+        begin
+          core_thread(index);
+          threads_done++;
+        end
+      join_none
+    end
+
+    fork
+      wait (threads_done == 8);
+      begin
+        repeat (WATCHDOG) @(posedge clk);
+        for (int core = 0; core < 8; core++) begin
+          $display("core %0d: busy %0d line %h op %0d eviction %0d", core, busy[core],
+                   busy_line[core], busy_op[core], evict_busy[core]);
+        end
+        $fatal(1, "watchdog: %0d operations done", done_ops);
+      end
+    join_any
+
+    repeat (200) @(posedge clk);
+    for (int core = 0; core < 8; core++) begin
+      if (busy[core] || evict_busy[core]) fail($sformatf("core %0d never finished", core));
+    end
+    $display("%0d grants, shortest request-to-beat %0d cycles", grants, min_latency);
+    $display("parks: set %0d, writeback buffer %0d, snoop queue %0d; %0d retries", parks[0],
+             parks[1], parks[2], retries);
+    $display("%0d back-invalidations, %0d victim reads, %0d fixups", back_invalidations,
+             victim_reads, fixups);
+    if (errors == 0) $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,439 @@
+`include "hyl_defs.vh"
+
+// Coherence decisions and snoop fan-out. The decide stage of the tag pipeline
+// hands us the request, the line's LLC state and presence, and the entry's
+// snoop or memory results, and we return the action: grant now, snoop first,
+// miss with a victim, or park. Snoop jobs wait in a four-deep queue that the
+// pipeline reserves at its write stage, and leave one snoop message per cycle.
+module hyl_coh_engine #(
+    parameter SLICE_ID = 0
+) (
+    input wire clk,
+    input wire rst,
+
+    // Decide stage
+    input wire [   `HYL_PASS_W-1:0] d_kind,
+    input wire [               2:0] d_op,
+    input wire [  `HYL_AGENT_W-1:0] d_agent,
+    input wire                      d_head,
+    input wire                      d_hit,
+    input wire                      d_hit_locked,
+    input wire                      d_valid_bit,
+    input wire                      d_dirty_bit,
+    input wire [`HYL_NUM_CORES-1:0] d_cv,
+    input wire                      d_excl,
+    input wire [   `HYL_CORE_W-1:0] d_fwd,
+    input wire                      d_set_wait,
+    input wire                      d_victim_found,
+    input wire                      d_vict_valid,
+    input wire                      d_vict_dirty,
+    input wire                      d_vict_empty,
+    input wire                      d_vict_excl,
+    input wire                      d_snp_data,
+    input wire                      d_snp_dirty,
+    input wire                      d_snp_kept,
+    input wire                      d_comp_mode,
+    input wire                      d_fill_err,
+
+    output reg  [    `HYL_ACT_W-1:0] a_act,
+    output reg  [   `HYL_WAIT_W-1:0] a_reason,
+    output reg                       a_retry_ok,
+    output reg  [               1:0] a_grant,
+    output reg                       a_llc_read,
+    output reg                       a_llc_write,
+    output reg                       a_deliver,
+    output reg                       a_comp,
+    output reg                       a_commit,
+    output reg                       a_lock,
+    output reg                       a_tag_write,
+    output reg                       a_tag_new,
+    output reg                       a_tag_valid,
+    output reg                       a_tag_dirty,
+    output wire [`HYL_NUM_CORES-1:0] a_cv,
+    output wire                      a_excl,
+    output wire [   `HYL_CORE_W-1:0] a_fwd,
+    output reg                       a_snoop,
+    output reg  [`HYL_NUM_CORES-1:0] a_snp_targets,
+    output reg                       a_snp_primary_valid,
+    output reg  [   `HYL_CORE_W-1:0] a_snp_primary,
+    output reg  [               1:0] a_snp_primary_op,
+    output reg  [               3:0] a_snp_count,
+    output reg                       a_vict,
+    output reg                       a_vict_dirty,
+    output reg                       a_need_wb,
+    output reg                       a_need_snpq,
+    output reg                       a_mem_read,
+    output reg                       a_repl_valid,
+    output reg  [               1:0] a_repl_op,
+
+    // Snoop jobs: own snoops from the write stage, back-invalidations from the victim stage
+    input  wire                      snpq_take,
+    output wire                      snpq_avail,
+    input  wire                      job0_valid,
+    input  wire [`HYL_NUM_CORES-1:0] job0_targets,
+    input  wire                      job0_primary_valid,
+    input  wire [   `HYL_CORE_W-1:0] job0_primary,
+    input  wire [               1:0] job0_primary_op,
+    input  wire [   `HYL_LINE_W-1:0] job0_line,
+    input  wire [  `HYL_ENTRY_W-1:0] job0_entry,
+    input  wire                      job1_valid,
+    input  wire [`HYL_NUM_CORES-1:0] job1_targets,
+    input  wire [   `HYL_LINE_W-1:0] job1_line,
+    input  wire [  `HYL_ENTRY_W-1:0] job1_entry,
+
+    output wire                              m_snp_valid,
+    input  wire                              m_snp_ready,
+    output wire [`HYL_CORE_W+`HYL_SNP_W-1:0] m_snp_flit,
+    output wire                              snoop_sent
+);
+
+  localparam [1:0] REPL_HIT = 2'd0;
+  localparam [1:0] REPL_VICTIM = 2'd1;
+  localparam [1:0] REPL_FILL = 2'd2;
+
+  localparam [2:0] MODE_KEEP = 3'd0;
+  localparam [2:0] MODE_EXCL = 3'd1;
+  localparam [2:0] MODE_SHARE = 3'd2;
+  localparam [2:0] MODE_OWNER_SHARE = 3'd3;
+  localparam [2:0] MODE_REMOVE = 3'd4;
+
+  localparam QUEUE_DEPTH = 4;
+  localparam JOB_W = `HYL_NUM_CORES + 1 + `HYL_CORE_W + 2 + `HYL_LINE_W + `HYL_ENTRY_W;
+  localparam [2:0] QUEUE_FULL = 3'd4;
+  localparam [`HYL_SLICE_W-1:0] MY_SLICE = SLICE_ID;
+
+  // Requester as a core bit
+  wire is_core = !d_agent[`HYL_AGENT_W-1];
+  wire [`HYL_CORE_W-1:0] req_id = d_agent[`HYL_CORE_W-1:0];
+  wire [`HYL_NUM_CORES-1:0] req_bit = is_core ? ({{(`HYL_NUM_CORES - 1) {1'b0}}, 1'b1} << req_id) :
+      {`HYL_NUM_CORES{1'b0}};
+  wire [`HYL_NUM_CORES-1:0] others = d_cv & ~req_bit;
+  wire any_other = others != {`HYL_NUM_CORES{1'b0}};
+  wire present = (d_cv & req_bit) != {`HYL_NUM_CORES{1'b0}};
+  wire fwd_other = others[d_fwd];
+  wire owner_case = d_excl && any_other;
+
+  // Owner as an index and the number of other holders
+  reg [`HYL_CORE_W-1:0] owner_id;
+  reg [3:0] other_count;
+  integer core;
+
+  always @(*) begin
+    owner_id    = {`HYL_CORE_W{1'b0}};
+    other_count = 4'd0;
+    for (core = `HYL_NUM_CORES - 1; core >= 0; core = core - 1) begin
+      if (others[core]) begin
+        owner_id    = core[`HYL_CORE_W-1:0];
+        other_count = other_count + 1'b1;
+      end
+    end
+  end
+
+  wire is_read_shared = d_op == `HYL_REQ_READ_SHARED;
+  wire is_upgrade = d_op == `HYL_REQ_UPGRADE;
+  wire is_writeback = d_op[1:0] == `HYL_URSP_WRITE_BACK;
+
+  // Presence after the transaction
+  reg [2:0] pmode;
+
+  hyl_presence u_presence (
+      .cv_in       (d_cv),
+      .excl_in     (d_excl),
+      .fwd_in      (d_fwd),
+      .requester   (req_bit),
+      .requester_id(req_id),
+      .mode        (pmode),
+      .kept        (d_snp_kept),
+      .cv_out      (a_cv),
+      .excl_out    (a_excl),
+      .fwd_out     (a_fwd)
+  );
+
+  // Action table
+  always @(*) begin
+    a_act               = `HYL_ACT_NOP;
+    a_reason            = `HYL_WAIT_SET;
+    a_retry_ok          = 1'b0;
+    a_grant             = `HYL_GRANT_NONE;
+    a_llc_read          = 1'b0;
+    a_llc_write         = 1'b0;
+    a_deliver           = 1'b0;
+    a_comp              = 1'b0;
+    a_commit            = 1'b0;
+    a_lock              = 1'b0;
+    a_tag_write         = 1'b0;
+    a_tag_new           = 1'b0;
+    a_tag_valid         = d_valid_bit;
+    a_tag_dirty         = d_dirty_bit;
+    pmode               = MODE_KEEP;
+    a_snoop             = 1'b0;
+    a_snp_targets       = others;
+    a_snp_primary_valid = 1'b0;
+    a_snp_primary       = owner_id;
+    a_snp_primary_op    = `HYL_SNP_INV;
+    a_snp_count         = other_count;
+    a_vict              = 1'b0;
+    a_vict_dirty        = 1'b0;
+    a_need_wb           = 1'b0;
+    a_need_snpq         = 1'b0;
+    a_mem_read          = 1'b0;
+    a_repl_valid        = 1'b0;
+    a_repl_op           = REPL_HIT;
+
+    case (d_kind)
+      `HYL_PASS_REQ: begin
+        if (!d_head) begin
+          a_act = `HYL_ACT_NOP;
+        end else if (d_hit && d_hit_locked) begin
+          // The line is a victim being back-invalidated
+          a_act      = `HYL_ACT_PARK;
+          a_retry_ok = 1'b1;
+        end else if (d_hit) begin
+          a_lock       = 1'b1;
+          a_repl_valid = 1'b1;
+          if (is_upgrade && present) begin
+            if (any_other) begin
+              a_act       = `HYL_ACT_SNOOP;
+              a_snoop     = 1'b1;
+              a_need_snpq = 1'b1;
+              a_comp      = 1'b1;
+            end else begin
+              a_act       = `HYL_ACT_GRANT;
+              a_grant     = `HYL_GRANT_E;
+              a_comp      = 1'b1;
+              a_commit    = 1'b1;
+              a_tag_write = 1'b1;
+              pmode       = MODE_EXCL;
+            end
+          end else if (is_read_shared) begin
+            if (owner_case || (any_other && fwd_other)) begin
+              a_act               = `HYL_ACT_SNOOP;
+              a_snoop             = 1'b1;
+              a_need_snpq         = 1'b1;
+              a_snp_targets       = owner_case ? others : others & req_bit_of(d_fwd);
+              a_snp_primary_valid = 1'b1;
+              a_snp_primary       = owner_case ? owner_id : d_fwd;
+              a_snp_primary_op    = `HYL_SNP_SHARED;
+              a_snp_count         = 4'd1;
+            end else begin
+              a_act       = `HYL_ACT_GRANT;
+              a_grant     = any_other ? `HYL_GRANT_F : `HYL_GRANT_E;
+              a_llc_read  = 1'b1;
+              a_commit    = 1'b1;
+              a_tag_write = 1'b1;
+              pmode       = MODE_SHARE;
+            end
+          end else begin
+            // ReadUnique, or an Upgrade whose copy was invalidated meanwhile
+            if (any_other) begin
+              a_act               = `HYL_ACT_SNOOP;
+              a_snoop             = 1'b1;
+              a_need_snpq         = 1'b1;
+              a_snp_primary_valid = d_excl || fwd_other;
+              a_snp_primary       = d_excl ? owner_id : d_fwd;
+              a_snp_primary_op    = `HYL_SNP_UNIQUE;
+            end else begin
+              a_act       = `HYL_ACT_GRANT;
+              a_grant     = `HYL_GRANT_E;
+              a_llc_read  = 1'b1;
+              a_commit    = 1'b1;
+              a_tag_write = 1'b1;
+              pmode       = MODE_EXCL;
+            end
+          end
+        end else if (d_set_wait) begin
+          // Older waiters for a way in this set go first
+          a_act = `HYL_ACT_PARK;
+        end else if (!d_victim_found) begin
+          a_act      = `HYL_ACT_PARK;
+          a_retry_ok = 1'b1;
+        end else begin
+          a_act        = `HYL_ACT_MISS;
+          a_lock       = 1'b1;
+          a_mem_read   = 1'b1;
+          a_repl_valid = 1'b1;
+          a_repl_op    = REPL_VICTIM;
+          a_vict       = d_vict_valid && (d_vict_dirty || !d_vict_empty);
+          a_vict_dirty = d_vict_valid && d_vict_dirty;
+          a_need_wb    = d_vict_valid && (d_vict_dirty || (!d_vict_empty && d_vict_excl));
+          a_need_snpq  = d_vict_valid && !d_vict_empty;
+        end
+      end
+
+      `HYL_PASS_EVICT: begin
+        if (!d_head) begin
+          a_act = `HYL_ACT_NOP;
+        end else if (d_hit && d_hit_locked) begin
+          // Held back until the victim's holders have answered from their buffers
+          a_act      = `HYL_ACT_PARK;
+          a_retry_ok = 1'b1;
+        end else begin
+          a_act    = `HYL_ACT_GRANT;
+          a_commit = 1'b1;
+          if (d_hit) begin
+            a_tag_write = 1'b1;
+            pmode       = MODE_REMOVE;
+            if (is_writeback && d_excl && present) begin
+              a_llc_write = 1'b1;
+              a_tag_dirty = 1'b1;
+            end
+          end
+        end
+      end
+
+      `HYL_PASS_SNPDONE: begin
+        a_act       = `HYL_ACT_GRANT;
+        a_commit    = 1'b1;
+        a_lock      = 1'b1;
+        a_tag_write = 1'b1;
+        if (is_upgrade && d_comp_mode) begin
+          a_grant = `HYL_GRANT_E;
+          a_comp  = 1'b1;
+          pmode   = MODE_EXCL;
+        end else begin
+          a_deliver  = d_snp_data;
+          a_llc_read = !d_snp_data;
+          if (is_read_shared) begin
+            a_grant = (owner_case && !d_snp_kept) ? `HYL_GRANT_E : `HYL_GRANT_F;
+            pmode   = owner_case ? MODE_OWNER_SHARE : MODE_SHARE;
+            if (d_snp_data && d_snp_dirty) begin
+              a_llc_write = 1'b1;
+              a_tag_dirty = 1'b1;
+            end
+          end else begin
+            a_grant = (d_snp_data && d_snp_dirty) ? `HYL_GRANT_M : `HYL_GRANT_E;
+            pmode   = MODE_EXCL;
+          end
+        end
+      end
+
+      `HYL_PASS_FILL: begin
+        a_act        = `HYL_ACT_GRANT;
+        a_commit     = 1'b1;
+        a_lock       = 1'b1;
+        a_deliver    = 1'b1;
+        a_tag_write  = 1'b1;
+        a_tag_new    = 1'b1;
+        a_tag_valid  = !d_fill_err;
+        a_tag_dirty  = 1'b0;
+        a_llc_write  = !d_fill_err;
+        a_grant      = d_fill_err ? `HYL_GRANT_NONE : `HYL_GRANT_E;
+        a_repl_valid = !d_fill_err;
+        a_repl_op    = REPL_FILL;
+        pmode        = MODE_EXCL;
+      end
+
+      `HYL_PASS_VICT: begin
+        a_act = `HYL_ACT_DONE;
+      end
+
+      default: begin
+        // Drop the requester after an uncorrectable LLC read
+        a_act       = `HYL_ACT_DONE;
+        a_tag_write = 1'b1;
+        pmode       = MODE_REMOVE;
+      end
+    endcase
+  end
+
+  function [`HYL_NUM_CORES-1:0] req_bit_of;
+    input [`HYL_CORE_W-1:0] id;
+    begin
+      req_bit_of = {{(`HYL_NUM_CORES - 1) {1'b0}}, 1'b1} << id;
+    end
+  endfunction
+
+  // Snoop job queue
+  reg [JOB_W-1:0] job_reg[0:QUEUE_DEPTH-1];
+  reg [1:0] head_reg;
+  reg [1:0] tail_reg;
+  reg [2:0] used_reg;
+  reg [2:0] used_next;
+  reg [2:0] held_reg;
+  reg [2:0] held_next;
+  reg [`HYL_NUM_CORES-1:0] left_reg;
+  reg [`HYL_NUM_CORES-1:0] left_next;
+
+  wire [JOB_W-1:0] job0 = {
+    job0_entry, job0_line, job0_primary_op, job0_primary, job0_primary_valid, job0_targets
+  };
+  wire [JOB_W-1:0] job1 = {
+    job1_entry, job1_line, `HYL_SNP_INV, {`HYL_CORE_W{1'b0}}, 1'b0, job1_targets
+  };
+
+  wire [JOB_W-1:0] head_job = job_reg[head_reg];
+  wire [`HYL_NUM_CORES-1:0] head_targets = head_job[`HYL_NUM_CORES-1:0];
+  wire head_primary_valid = head_job[`HYL_NUM_CORES];
+  wire [`HYL_CORE_W-1:0] head_primary = head_job[`HYL_NUM_CORES+1+:`HYL_CORE_W];
+  wire [1:0] head_primary_op = head_job[`HYL_NUM_CORES+1+`HYL_CORE_W+:2];
+  wire [`HYL_LINE_W-1:0] head_line = head_job[`HYL_NUM_CORES+3+`HYL_CORE_W+:`HYL_LINE_W];
+  wire [`HYL_ENTRY_W-1:0] head_entry = head_job[JOB_W-1-:`HYL_ENTRY_W];
+
+  // The first message of a job uses the stored targets, later ones the remainder
+  wire queue_nonempty = used_reg != 3'd0;
+  wire first_message = left_reg == {`HYL_NUM_CORES{1'b0}};
+  wire [`HYL_NUM_CORES-1:0] pending = first_message ? head_targets : left_reg;
+
+  reg [`HYL_CORE_W-1:0] dest;
+  always @(*) begin
+    dest = {`HYL_CORE_W{1'b0}};
+    for (core = `HYL_NUM_CORES - 1; core >= 0; core = core - 1) begin
+      if (pending[core]) begin
+        dest = core[`HYL_CORE_W-1:0];
+      end
+    end
+  end
+
+  wire [`HYL_NUM_CORES-1:0] remaining = pending & ~req_bit_of(dest);
+  wire [1:0] dest_op = (head_primary_valid && (head_primary == dest)) ? head_primary_op :
+      `HYL_SNP_INV;
+  wire send = queue_nonempty && m_snp_ready;
+  wire pop = send && (remaining == {`HYL_NUM_CORES{1'b0}});
+
+  assign m_snp_valid = queue_nonempty;
+  assign m_snp_flit  = {dest, head_entry, MY_SLICE, head_line, dest_op};
+  assign snoop_sent  = send;
+
+  // Reservations are counted with the stored jobs, so a reserved job always finds room
+  assign snpq_avail  = held_reg != QUEUE_FULL;
+
+  always @(*) begin
+    held_next = held_reg;
+    if (snpq_take && !pop) begin
+      held_next = held_reg + 1'b1;
+    end else if (pop && !snpq_take) begin
+      held_next = held_reg - 1'b1;
+    end
+    used_next = used_reg + {2'b00, job0_valid} + {2'b00, job1_valid} - {2'b00, pop};
+    left_next = left_reg;
+    if (send) begin
+      left_next = remaining;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      head_reg <= 2'd0;
+      tail_reg <= 2'd0;
+      used_reg <= 3'd0;
+      held_reg <= 3'd0;
+      left_reg <= {`HYL_NUM_CORES{1'b0}};
+    end else begin
+      head_reg <= head_reg + {1'b0, pop};
+      tail_reg <= tail_reg + {1'b0, job0_valid} + {1'b0, job1_valid};
+      used_reg <= used_next;
+      held_reg <= held_next;
+      left_reg <= left_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (job0_valid) begin
+      job_reg[tail_reg] <= job0;
+    end
+    if (job1_valid) begin
+      job_reg[tail_reg+{1'b0, job0_valid}] <= job1;
+    end
+  end
+
+endmodule

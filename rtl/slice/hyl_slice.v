@@ -1,0 +1,880 @@
+`include "hyl_defs.vh"
+
+// One LLC slice: tracker, tag pipeline, coherence engine, replacement, data
+// array and buffer, and the memory handler, with the tag and replacement SRAMs.
+module hyl_slice #(
+    parameter SLICE_ID = 0,
+    parameter INCLUSIVE = 1,
+    parameter SET_W = `HYL_SET_W
+) (
+    input wire clk,
+    input wire rst,
+
+    output wire init_done,
+
+    input  wire                                s_req_valid,
+    output wire                                s_req_ready,
+    input  wire [ `HYL_AGENT_W+`HYL_REQ_W-1:0] s_req_flit,
+    input  wire                                s_ursp_valid,
+    output wire                                s_ursp_ready,
+    input  wire [`HYL_AGENT_W+`HYL_URSP_W-1:0] s_ursp_flit,
+    input  wire                                s_srsp_valid,
+    output wire                                s_srsp_ready,
+    input  wire [`HYL_AGENT_W+`HYL_SRSP_W-1:0] s_srsp_flit,
+    input  wire                                s_udat_valid,
+    output wire                                s_udat_ready,
+    input  wire [`HYL_AGENT_W+`HYL_UDAT_W-1:0] s_udat_flit,
+    output wire                                m_snp_valid,
+    input  wire                                m_snp_ready,
+    output wire [  `HYL_CORE_W+`HYL_SNP_W-1:0] m_snp_flit,
+    output wire                                m_drsp_valid,
+    input  wire                                m_drsp_ready,
+    output wire [`HYL_AGENT_W+`HYL_DRSP_W-1:0] m_drsp_flit,
+
+    output wire [`HYL_NUM_AGENTS-1:0] m_ddat_req,
+    input  wire                       m_ddat_go,
+    input  wire [   `HYL_AGENT_W-1:0] m_ddat_go_agent,
+    output wire                       m_ddat_valid,
+    output wire [    `HYL_DDAT_W-1:0] m_ddat_flit,
+
+    output wire                       m_mem_rd_valid,
+    input  wire                       m_mem_rd_ready,
+    output wire [   `HYL_ENTRY_W-1:0] m_mem_rd_id,
+    output wire [    `HYL_LINE_W-1:0] m_mem_rd_line,
+    input  wire                       s_mem_rdata_valid,
+    output wire                       s_mem_rdata_ready,
+    input  wire [   `HYL_ENTRY_W-1:0] s_mem_rdata_id,
+    input  wire [`HYL_MEM_DATA_W-1:0] s_mem_rdata,
+    input  wire                       s_mem_rdata_err,
+    output wire                       m_mem_wr_valid,
+    input  wire                       m_mem_wr_ready,
+    output wire [                4:0] m_mem_wr_id,
+    output wire [    `HYL_LINE_W-1:0] m_mem_wr_line,
+    output wire [`HYL_MEM_DATA_W-1:0] m_mem_wr_data,
+    input  wire                       s_mem_wresp_valid,
+    input  wire [                4:0] s_mem_wresp_id,
+    input  wire                       s_mem_wresp_err,
+
+    input wire [`HYL_COS_MASKS_W-1:0] cfg_cos_masks,
+    input wire [       `HYL_WAYS-1:0] cfg_io_mask,
+    input wire [                 1:0] cfg_repl_mode,
+    input wire                        cfg_mask_update,
+
+    output wire [`HYL_EVT_W-1:0] evt,
+    output wire                  ecc_err_valid,
+    output wire [           1:0] ecc_err_bank,
+    output wire [          12:0] ecc_err_row,
+    output wire                  mem_wr_err
+);
+
+  localparam ROW_W = SET_W - 2;
+  localparam TAG_W = `HYL_LINE_W - SET_W - 3;
+  localparam TAG_ENTRY_W = (INCLUSIVE != 0) ? TAG_W + 2 + `HYL_NUM_CORES + 1 + `HYL_CORE_W :
+      TAG_W + 2;
+  localparam ROW_BITS = `HYL_WAYS * `HYL_RRPV_W;
+
+  // Verification hooks, read by the bound monitor only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire commit_valid;
+  wire [5:0] commit_entry;
+  wire [`HYL_LINE_W-1:0] commit_line;
+  wire [`HYL_TXN_W-1:0] commit_txn;
+  wire [`HYL_AGENT_W-1:0] commit_agent;
+  wire [1:0] commit_grant;
+  wire [`HYL_NUM_CORES-1:0] commit_presence;
+  wire commit_excl;
+  wire commit_llc_dirty;
+  wire alloc_valid;
+  wire [5:0] alloc_entry;
+  wire retire_valid;
+  wire [5:0] retire_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Tracker and pipeline
+  wire [39:0] req_want;
+  wire [39:0] arb_grant;
+  wire [2*40-1:0] req_class;
+  wire [`HYL_DUSE_W*40-1:0] req_duse;
+  wire [`HYL_PASS_W*40-1:0] req_kind;
+  wire [`HYL_LINE_W*40-1:0] req_line;
+  wire [39:0] req_set_member;
+  wire [31:0] ent_holds;
+  wire [`HYL_WAY_W*32-1:0] ent_way;
+
+  wire s1_valid;
+  wire [`HYL_ID_W-1:0] s1_id;
+  wire [`HYL_LINE_W-1:0] s1_line;
+  wire s1_head;
+  wire [`HYL_AGENT_W-1:0] s1_agent;
+  wire [2:0] s1_op;
+  wire [`HYL_COS_W-1:0] s1_cos;
+  wire [`HYL_WAY_W-1:0] s1_way;
+  wire [`HYL_WB_W-1:0] s1_wb_index;
+  wire s1_snp_data;
+  wire s1_snp_dirty;
+  wire s1_snp_kept;
+  wire s1_comp_mode;
+  wire s1_fill_err;
+  wire s1_set_head;
+
+  wire w_valid;
+  wire [`HYL_ID_W-1:0] w_id;
+  wire [`HYL_PASS_W-1:0] w_kind;
+  wire [SET_W-1:0] w_set;
+  wire [`HYL_ACT_W-1:0] w_act;
+  wire [`HYL_WAIT_W-1:0] w_reason;
+  wire w_retry;
+  wire [1:0] w_grant;
+  wire w_deliver;
+  wire w_comp;
+  wire w_commit;
+  wire [`HYL_WAY_W-1:0] w_way;
+  wire w_lock;
+  wire [3:0] w_snp_count;
+  wire w_vict;
+  wire w_vict_snoop;
+  wire w_vict_dirty;
+  wire w_need_wb;
+  wire w_need_snpq;
+  wire w_mem_read;
+  wire w_hold;
+  wire w_parked;
+
+  wire v_valid;
+  wire [`HYL_ID_W-1:0] v_id;
+  wire [3:0] v_snp_count;
+  wire [`HYL_LINE_W-1:0] v_line;
+
+  wire rel_valid;
+  wire [SET_W-1:0] rel_set;
+  wire snpq_take;
+  wire snpq_avail;
+  wire commit_read_err;
+  wire [`HYL_ID_W-1:0] commit_id;
+  wire [`HYL_NUM_CORES-1:0] pipe_presence;
+
+  // Decide stage
+  wire [`HYL_PASS_W-1:0] d_kind;
+  wire [2:0] d_op;
+  wire [`HYL_AGENT_W-1:0] d_agent;
+  wire d_head;
+  wire d_hit;
+  wire d_hit_locked;
+  wire d_valid_bit;
+  wire d_dirty_bit;
+  wire [`HYL_NUM_CORES-1:0] d_cv;
+  wire d_excl;
+  wire [`HYL_CORE_W-1:0] d_fwd;
+  wire d_set_wait;
+  wire d_victim_found;
+  wire d_vict_valid;
+  wire d_vict_dirty;
+  wire d_vict_empty;
+  wire d_vict_excl;
+  wire d_snp_data;
+  wire d_snp_dirty;
+  wire d_snp_kept;
+  wire d_comp_mode;
+  wire d_fill_err;
+
+  wire [`HYL_ACT_W-1:0] a_act;
+  wire [`HYL_WAIT_W-1:0] a_reason;
+  wire a_retry_ok;
+  wire [1:0] a_grant;
+  wire a_llc_read;
+  wire a_llc_write;
+  wire a_deliver;
+  wire a_comp;
+  wire a_commit;
+  wire a_lock;
+  wire a_tag_write;
+  wire a_tag_new;
+  wire a_tag_valid;
+  wire a_tag_dirty;
+  wire [`HYL_NUM_CORES-1:0] a_cv;
+  wire a_excl;
+  wire [`HYL_CORE_W-1:0] a_fwd;
+  wire a_snoop;
+  wire [`HYL_NUM_CORES-1:0] a_snp_targets;
+  wire a_snp_primary_valid;
+  wire [`HYL_CORE_W-1:0] a_snp_primary;
+  wire [1:0] a_snp_primary_op;
+  wire [3:0] a_snp_count;
+  wire a_vict;
+  wire a_vict_dirty;
+  wire a_need_wb;
+  wire a_need_snpq;
+  wire a_mem_read;
+  wire a_repl_valid;
+  wire [1:0] a_repl_op;
+
+  // Snoop jobs
+  wire job0_valid;
+  wire [`HYL_NUM_CORES-1:0] job0_targets;
+  wire job0_primary_valid;
+  wire [`HYL_CORE_W-1:0] job0_primary;
+  wire [1:0] job0_primary_op;
+  wire [`HYL_LINE_W-1:0] job0_line;
+  wire [`HYL_ENTRY_W-1:0] job0_entry;
+  wire job1_valid;
+  wire [`HYL_NUM_CORES-1:0] job1_targets;
+  wire [`HYL_LINE_W-1:0] job1_line;
+  wire [`HYL_ENTRY_W-1:0] job1_entry;
+  wire snoop_sent;
+
+  // Replacement
+  wire repl_op_valid;
+  wire [1:0] repl_op;
+  wire [SET_W-1:0] repl_op_set;
+  wire [`HYL_WAY_W-1:0] repl_op_way;
+  wire [ROW_BITS-1:0] repl_rrpv_in;
+  wire [`HYL_WAYS-1:0] repl_cand;
+  wire [`HYL_WAYS-1:0] repl_invalid;
+  wire [`HYL_WAYS-1:0] repl_empty;
+  wire repl_victim_found;
+  wire [`HYL_WAY_W-1:0] repl_victim_way;
+  wire [ROW_BITS-1:0] repl_rrpv_out;
+
+  // Data array and buffer
+  wire da_rd_valid;
+  wire [1:0] da_rd_bank;
+  wire [SET_W-3:0] da_rd_set;
+  wire [`HYL_WAY_W-1:0] da_rd_way;
+  wire [`HYL_SLOT_W-1:0] da_rd_slot;
+  wire da_wr_valid;
+  wire [1:0] da_wr_bank;
+  wire [SET_W-3:0] da_wr_set;
+  wire [`HYL_WAY_W-1:0] da_wr_way;
+  wire [`HYL_SLOT_W-1:0] da_wr_slot;
+  wire da_buf_wr_valid;
+  wire da_buf_wr_beat;
+  wire [`HYL_SLOT_W-1:0] da_buf_wr_slot;
+  wire [`HYL_BEAT_W-1:0] da_buf_wr_data;
+  wire da_buf_wr_err;
+  wire da_buf_rd_valid;
+  wire da_buf_rd_beat;
+  wire [`HYL_SLOT_W-1:0] da_buf_rd_slot;
+  wire [`HYL_BEAT_W-1:0] da_buf_rd_data;
+  wire da_done_valid;
+  wire [`HYL_SLOT_W-1:0] da_done_slot;
+  wire da_done_err;
+  wire ecc_corrected;
+  wire write_in_3;
+
+  wire core_wr_valid;
+  wire core_wr_ready;
+  wire [`HYL_SLOT_W-1:0] core_wr_slot;
+  wire core_wr_beat;
+  wire [`HYL_BEAT_W-1:0] core_wr_data;
+  wire out_rd_valid;
+  wire out_rd_ready;
+  wire [`HYL_SLOT_W-1:0] out_rd_slot;
+  wire out_rd_beat;
+  wire out_rd_data_valid;
+  wire [`HYL_BEAT_W-1:0] out_rd_data;
+  wire out_rd_err;
+
+  // Memory handler
+  wire rd_valid;
+  wire rd_ready;
+  wire [`HYL_ENTRY_W-1:0] rd_entry;
+  wire [`HYL_LINE_W-1:0] rd_line;
+  wire rd_done_valid;
+  wire [`HYL_ENTRY_W-1:0] rd_done_entry;
+  wire rd_done_err;
+  wire wb_alloc_ready;
+  wire [`HYL_WB_W-1:0] wb_alloc_index;
+  wire wb_alloc_valid;
+  wire wb_send_valid;
+  wire [`HYL_WB_W-1:0] wb_send_index;
+  wire [`HYL_LINE_W-1:0] wb_send_line;
+  wire wb_cancel_valid;
+  wire [`HYL_WB_W-1:0] wb_cancel_index;
+  wire wb_idle;
+  wire mh_buf_wr_valid;
+  wire mh_buf_wr_ready;
+  wire [`HYL_SLOT_W-1:0] mh_buf_wr_slot;
+  wire [`HYL_MEM_DATA_W-1:0] mh_buf_wr_data;
+  wire mh_buf_wr_err;
+  wire mh_buf_rd_valid;
+  wire mh_buf_rd_ready;
+  wire [`HYL_SLOT_W-1:0] mh_buf_rd_slot;
+  wire mh_buf_rd_data_valid;
+  wire [`HYL_MEM_DATA_W-1:0] mh_buf_rd_data;
+
+  // SRAM ports
+  wire [4*`HYL_WAYS-1:0] tag_ce;
+  wire [3:0] tag_we;
+  wire [4*ROW_W-1:0] tag_addr;
+  wire [4*TAG_ENTRY_W-1:0] tag_wdata;
+  wire [4*`HYL_WAYS*TAG_ENTRY_W-1:0] tag_rdata;
+  wire [3:0] repl_ce;
+  wire [3:0] repl_we;
+  wire [4*ROW_W-1:0] repl_addr;
+  wire [4*ROW_BITS-1:0] repl_wdata;
+  wire [4*ROW_BITS-1:0] repl_rdata;
+
+  hyl_tracker #(
+      .SLICE_ID(SLICE_ID),
+      .SET_W   (SET_W)
+  ) u_tracker (
+      .clk               (clk),
+      .rst               (rst),
+      .init_done         (init_done),
+      .s_req_valid       (s_req_valid),
+      .s_req_ready       (s_req_ready),
+      .s_req_flit        (s_req_flit),
+      .s_ursp_valid      (s_ursp_valid),
+      .s_ursp_ready      (s_ursp_ready),
+      .s_ursp_flit       (s_ursp_flit),
+      .s_srsp_valid      (s_srsp_valid),
+      .s_srsp_ready      (s_srsp_ready),
+      .s_srsp_flit       (s_srsp_flit),
+      .s_udat_valid      (s_udat_valid),
+      .s_udat_ready      (s_udat_ready),
+      .s_udat_flit       (s_udat_flit),
+      .m_drsp_valid      (m_drsp_valid),
+      .m_drsp_ready      (m_drsp_ready),
+      .m_drsp_flit       (m_drsp_flit),
+      .m_ddat_req        (m_ddat_req),
+      .m_ddat_go         (m_ddat_go),
+      .m_ddat_go_agent   (m_ddat_go_agent),
+      .m_ddat_valid      (m_ddat_valid),
+      .m_ddat_flit       (m_ddat_flit),
+      .core_wr_valid     (core_wr_valid),
+      .core_wr_ready     (core_wr_ready),
+      .core_wr_slot      (core_wr_slot),
+      .core_wr_beat      (core_wr_beat),
+      .core_wr_data      (core_wr_data),
+      .out_rd_valid      (out_rd_valid),
+      .out_rd_ready      (out_rd_ready),
+      .out_rd_slot       (out_rd_slot),
+      .out_rd_beat       (out_rd_beat),
+      .out_rd_data_valid (out_rd_data_valid),
+      .out_rd_data       (out_rd_data),
+      .out_rd_err        (out_rd_err),
+      .arr_wr_valid      (da_buf_wr_valid),
+      .arr_wr_beat       (da_buf_wr_beat),
+      .arr_wr_slot       (da_buf_wr_slot),
+      .da_done_valid     (da_done_valid),
+      .da_done_slot      (da_done_slot),
+      .write_in_3        (write_in_3),
+      .rd_valid          (rd_valid),
+      .rd_ready          (rd_ready),
+      .rd_entry          (rd_entry),
+      .rd_line           (rd_line),
+      .rd_done_valid     (rd_done_valid),
+      .rd_done_entry     (rd_done_entry),
+      .rd_done_err       (rd_done_err),
+      .wb_alloc_ready    (wb_alloc_ready),
+      .wb_alloc_index    (wb_alloc_index),
+      .wb_alloc_valid    (wb_alloc_valid),
+      .wb_send_valid     (wb_send_valid),
+      .wb_send_index     (wb_send_index),
+      .wb_send_line      (wb_send_line),
+      .wb_cancel_valid   (wb_cancel_valid),
+      .wb_cancel_index   (wb_cancel_index),
+      .req_want          (req_want),
+      .arb_grant         (arb_grant),
+      .req_class         (req_class),
+      .req_duse          (req_duse),
+      .req_kind          (req_kind),
+      .req_line          (req_line),
+      .req_set_member    (req_set_member),
+      .ent_holds         (ent_holds),
+      .ent_way           (ent_way),
+      .s1_valid          (s1_valid),
+      .s1_id             (s1_id),
+      .s1_line           (s1_line),
+      .s1_head           (s1_head),
+      .s1_agent          (s1_agent),
+      .s1_op             (s1_op),
+      .s1_cos            (s1_cos),
+      .s1_way            (s1_way),
+      .s1_wb_index       (s1_wb_index),
+      .s1_snp_data       (s1_snp_data),
+      .s1_snp_dirty      (s1_snp_dirty),
+      .s1_snp_kept       (s1_snp_kept),
+      .s1_comp_mode      (s1_comp_mode),
+      .s1_fill_err       (s1_fill_err),
+      .s1_set_head       (s1_set_head),
+      .w_valid           (w_valid),
+      .w_id              (w_id),
+      .w_set             (w_set),
+      .w_act             (w_act),
+      .w_reason          (w_reason),
+      .w_retry           (w_retry),
+      .w_grant           (w_grant),
+      .w_deliver         (w_deliver),
+      .w_comp            (w_comp),
+      .w_commit          (w_commit),
+      .w_way             (w_way),
+      .w_lock            (w_lock),
+      .w_snp_count       (w_snp_count),
+      .w_vict            (w_vict),
+      .w_vict_snoop      (w_vict_snoop),
+      .w_vict_dirty      (w_vict_dirty),
+      .w_need_wb         (w_need_wb),
+      .w_need_snpq       (w_need_snpq),
+      .w_mem_read        (w_mem_read),
+      .w_hold            (w_hold),
+      .w_parked          (w_parked),
+      .v_valid           (v_valid),
+      .v_id              (v_id),
+      .v_snp_count       (v_snp_count),
+      .v_line            (v_line),
+      .rel_valid         (rel_valid),
+      .rel_set           (rel_set),
+      .mask_update       (cfg_mask_update),
+      .snpq_take         (snpq_take),
+      .snpq_avail        (snpq_avail),
+      .commit_valid      (commit_valid),
+      .commit_id         (commit_id),
+      .commit_read_err   (commit_read_err),
+      .commit_presence_in(pipe_presence),
+      .commit_line       (commit_line),
+      .commit_txn        (commit_txn),
+      .commit_agent      (commit_agent),
+      .commit_presence   (commit_presence),
+      .alloc_valid       (alloc_valid),
+      .alloc_entry       (alloc_entry),
+      .retire_valid      (retire_valid),
+      .retire_entry      (retire_entry)
+  );
+
+  assign commit_entry = commit_id;
+
+  hyl_tag_pipe #(
+      .INCLUSIVE  (INCLUSIVE),
+      .SLICE_ID   (SLICE_ID),
+      .SET_W      (SET_W),
+      .TAG_ENTRY_W(TAG_ENTRY_W)
+  ) u_tag_pipe (
+      .clk                (clk),
+      .rst                (rst),
+      .init_done          (init_done),
+      .req_want           (req_want),
+      .arb_grant          (arb_grant),
+      .req_class          (req_class),
+      .req_duse           (req_duse),
+      .req_kind           (req_kind),
+      .req_line           (req_line),
+      .req_set_member     (req_set_member),
+      .ent_holds          (ent_holds),
+      .ent_way            (ent_way),
+      .s1_valid           (s1_valid),
+      .s1_id              (s1_id),
+      .s1_line            (s1_line),
+      .s1_head            (s1_head),
+      .s1_agent           (s1_agent),
+      .s1_op              (s1_op),
+      .s1_cos             (s1_cos),
+      .s1_way             (s1_way),
+      .s1_wb_index        (s1_wb_index),
+      .s1_snp_data        (s1_snp_data),
+      .s1_snp_dirty       (s1_snp_dirty),
+      .s1_snp_kept        (s1_snp_kept),
+      .s1_comp_mode       (s1_comp_mode),
+      .s1_fill_err        (s1_fill_err),
+      .s1_set_head        (s1_set_head),
+      .rel_valid          (rel_valid),
+      .rel_set            (rel_set),
+      .mask_update        (cfg_mask_update),
+      .cfg_cos_masks      (cfg_cos_masks),
+      .d_kind             (d_kind),
+      .d_op               (d_op),
+      .d_agent            (d_agent),
+      .d_head             (d_head),
+      .d_hit              (d_hit),
+      .d_hit_locked       (d_hit_locked),
+      .d_valid_bit        (d_valid_bit),
+      .d_dirty_bit        (d_dirty_bit),
+      .d_cv               (d_cv),
+      .d_excl             (d_excl),
+      .d_fwd              (d_fwd),
+      .d_set_wait         (d_set_wait),
+      .d_victim_found     (d_victim_found),
+      .d_vict_valid       (d_vict_valid),
+      .d_vict_dirty       (d_vict_dirty),
+      .d_vict_empty       (d_vict_empty),
+      .d_vict_excl        (d_vict_excl),
+      .d_snp_data         (d_snp_data),
+      .d_snp_dirty        (d_snp_dirty),
+      .d_snp_kept         (d_snp_kept),
+      .d_comp_mode        (d_comp_mode),
+      .d_fill_err         (d_fill_err),
+      .a_act              (a_act),
+      .a_reason           (a_reason),
+      .a_retry_ok         (a_retry_ok),
+      .a_grant            (a_grant),
+      .a_llc_read         (a_llc_read),
+      .a_llc_write        (a_llc_write),
+      .a_deliver          (a_deliver),
+      .a_comp             (a_comp),
+      .a_commit           (a_commit),
+      .a_lock             (a_lock),
+      .a_tag_write        (a_tag_write),
+      .a_tag_new          (a_tag_new),
+      .a_tag_valid        (a_tag_valid),
+      .a_tag_dirty        (a_tag_dirty),
+      .a_cv               (a_cv),
+      .a_excl             (a_excl),
+      .a_fwd              (a_fwd),
+      .a_snoop            (a_snoop),
+      .a_snp_targets      (a_snp_targets),
+      .a_snp_primary_valid(a_snp_primary_valid),
+      .a_snp_primary      (a_snp_primary),
+      .a_snp_primary_op   (a_snp_primary_op),
+      .a_snp_count        (a_snp_count),
+      .a_vict             (a_vict),
+      .a_vict_dirty       (a_vict_dirty),
+      .a_need_wb          (a_need_wb),
+      .a_need_snpq        (a_need_snpq),
+      .a_mem_read         (a_mem_read),
+      .a_repl_valid       (a_repl_valid),
+      .a_repl_op          (a_repl_op),
+      .repl_op_valid      (repl_op_valid),
+      .repl_op            (repl_op),
+      .repl_op_set        (repl_op_set),
+      .repl_op_way        (repl_op_way),
+      .repl_rrpv_in       (repl_rrpv_in),
+      .repl_cand          (repl_cand),
+      .repl_invalid       (repl_invalid),
+      .repl_empty         (repl_empty),
+      .repl_victim_found  (repl_victim_found),
+      .repl_victim_way    (repl_victim_way),
+      .repl_rrpv_out      (repl_rrpv_out),
+      .w_valid            (w_valid),
+      .w_id               (w_id),
+      .w_kind             (w_kind),
+      .w_set              (w_set),
+      .w_act              (w_act),
+      .w_reason           (w_reason),
+      .w_retry            (w_retry),
+      .w_grant            (w_grant),
+      .w_deliver          (w_deliver),
+      .w_comp             (w_comp),
+      .w_commit           (w_commit),
+      .w_way              (w_way),
+      .w_lock             (w_lock),
+      .w_snp_count        (w_snp_count),
+      .w_vict             (w_vict),
+      .w_vict_snoop       (w_vict_snoop),
+      .w_vict_dirty       (w_vict_dirty),
+      .w_need_wb          (w_need_wb),
+      .w_need_snpq        (w_need_snpq),
+      .w_mem_read         (w_mem_read),
+      .w_hold             (w_hold),
+      .job0_valid         (job0_valid),
+      .job0_targets       (job0_targets),
+      .job0_primary_valid (job0_primary_valid),
+      .job0_primary       (job0_primary),
+      .job0_primary_op    (job0_primary_op),
+      .job0_line          (job0_line),
+      .job0_entry         (job0_entry),
+      .job1_valid         (job1_valid),
+      .job1_targets       (job1_targets),
+      .job1_line          (job1_line),
+      .job1_entry         (job1_entry),
+      .v_valid            (v_valid),
+      .v_id               (v_id),
+      .v_snp_count        (v_snp_count),
+      .v_line             (v_line),
+      .da_rd_valid        (da_rd_valid),
+      .da_rd_bank         (da_rd_bank),
+      .da_rd_set          (da_rd_set),
+      .da_rd_way          (da_rd_way),
+      .da_rd_slot         (da_rd_slot),
+      .da_wr_valid        (da_wr_valid),
+      .da_wr_bank         (da_wr_bank),
+      .da_wr_set          (da_wr_set),
+      .da_wr_way          (da_wr_way),
+      .da_wr_slot         (da_wr_slot),
+      .da_done_valid      (da_done_valid),
+      .da_done_err        (da_done_err),
+      .write_in_3         (write_in_3),
+      .commit_valid       (commit_valid),
+      .commit_id          (commit_id),
+      .commit_grant       (commit_grant),
+      .commit_presence    (pipe_presence),
+      .commit_excl        (commit_excl),
+      .commit_llc_dirty   (commit_llc_dirty),
+      .commit_read_err    (commit_read_err),
+      .tag_ce             (tag_ce),
+      .tag_we             (tag_we),
+      .tag_addr           (tag_addr),
+      .tag_wdata          (tag_wdata),
+      .tag_rdata          (tag_rdata),
+      .repl_ce            (repl_ce),
+      .repl_we            (repl_we),
+      .repl_addr          (repl_addr),
+      .repl_wdata         (repl_wdata),
+      .repl_rdata         (repl_rdata)
+  );
+
+  hyl_coh_engine #(
+      .SLICE_ID(SLICE_ID)
+  ) u_coh_engine (
+      .clk                (clk),
+      .rst                (rst),
+      .d_kind             (d_kind),
+      .d_op               (d_op),
+      .d_agent            (d_agent),
+      .d_head             (d_head),
+      .d_hit              (d_hit),
+      .d_hit_locked       (d_hit_locked),
+      .d_valid_bit        (d_valid_bit),
+      .d_dirty_bit        (d_dirty_bit),
+      .d_cv               (d_cv),
+      .d_excl             (d_excl),
+      .d_fwd              (d_fwd),
+      .d_set_wait         (d_set_wait),
+      .d_victim_found     (d_victim_found),
+      .d_vict_valid       (d_vict_valid),
+      .d_vict_dirty       (d_vict_dirty),
+      .d_vict_empty       (d_vict_empty),
+      .d_vict_excl        (d_vict_excl),
+      .d_snp_data         (d_snp_data),
+      .d_snp_dirty        (d_snp_dirty),
+      .d_snp_kept         (d_snp_kept),
+      .d_comp_mode        (d_comp_mode),
+      .d_fill_err         (d_fill_err),
+      .a_act              (a_act),
+      .a_reason           (a_reason),
+      .a_retry_ok         (a_retry_ok),
+      .a_grant            (a_grant),
+      .a_llc_read         (a_llc_read),
+      .a_llc_write        (a_llc_write),
+      .a_deliver          (a_deliver),
+      .a_comp             (a_comp),
+      .a_commit           (a_commit),
+      .a_lock             (a_lock),
+      .a_tag_write        (a_tag_write),
+      .a_tag_new          (a_tag_new),
+      .a_tag_valid        (a_tag_valid),
+      .a_tag_dirty        (a_tag_dirty),
+      .a_cv               (a_cv),
+      .a_excl             (a_excl),
+      .a_fwd              (a_fwd),
+      .a_snoop            (a_snoop),
+      .a_snp_targets      (a_snp_targets),
+      .a_snp_primary_valid(a_snp_primary_valid),
+      .a_snp_primary      (a_snp_primary),
+      .a_snp_primary_op   (a_snp_primary_op),
+      .a_snp_count        (a_snp_count),
+      .a_vict             (a_vict),
+      .a_vict_dirty       (a_vict_dirty),
+      .a_need_wb          (a_need_wb),
+      .a_need_snpq        (a_need_snpq),
+      .a_mem_read         (a_mem_read),
+      .a_repl_valid       (a_repl_valid),
+      .a_repl_op          (a_repl_op),
+      .snpq_take          (snpq_take),
+      .snpq_avail         (snpq_avail),
+      .job0_valid         (job0_valid),
+      .job0_targets       (job0_targets),
+      .job0_primary_valid (job0_primary_valid),
+      .job0_primary       (job0_primary),
+      .job0_primary_op    (job0_primary_op),
+      .job0_line          (job0_line),
+      .job0_entry         (job0_entry),
+      .job1_valid         (job1_valid),
+      .job1_targets       (job1_targets),
+      .job1_line          (job1_line),
+      .job1_entry         (job1_entry),
+      .m_snp_valid        (m_snp_valid),
+      .m_snp_ready        (m_snp_ready),
+      .m_snp_flit         (m_snp_flit),
+      .snoop_sent         (snoop_sent)
+  );
+
+  hyl_repl #(
+      .SET_W(SET_W)
+  ) u_repl (
+      .clk         (clk),
+      .rst         (rst),
+      .cfg_mode    (cfg_repl_mode),
+      .op_valid    (repl_op_valid),
+      .op          (repl_op),
+      .op_set      (repl_op_set),
+      .op_way      (repl_op_way),
+      .rrpv_in     (repl_rrpv_in),
+      .cand_in     (repl_cand),
+      .invalid_in  (repl_invalid),
+      .empty_in    (repl_empty),
+      .victim_found(repl_victim_found),
+      .victim_way  (repl_victim_way),
+      .rrpv_out    (repl_rrpv_out)
+  );
+
+  hyl_data_array #(
+      .SET_W(SET_W)
+  ) u_data_array (
+      .clk              (clk),
+      .rst              (rst),
+      .rd_valid         (da_rd_valid),
+      .rd_bank          (da_rd_bank),
+      .rd_set           (da_rd_set),
+      .rd_way           (da_rd_way),
+      .rd_slot          (da_rd_slot),
+      .wr_valid         (da_wr_valid),
+      .wr_bank          (da_wr_bank),
+      .wr_set           (da_wr_set),
+      .wr_way           (da_wr_way),
+      .wr_slot          (da_wr_slot),
+      .buf_wr_valid     (da_buf_wr_valid),
+      .buf_wr_beat      (da_buf_wr_beat),
+      .buf_wr_slot      (da_buf_wr_slot),
+      .buf_wr_data      (da_buf_wr_data),
+      .buf_wr_err       (da_buf_wr_err),
+      .buf_rd_valid     (da_buf_rd_valid),
+      .buf_rd_beat      (da_buf_rd_beat),
+      .buf_rd_slot      (da_buf_rd_slot),
+      .buf_rd_data      (da_buf_rd_data),
+      .done_valid       (da_done_valid),
+      .done_slot        (da_done_slot),
+      .done_err         (da_done_err),
+      .ecc_corrected    (ecc_corrected),
+      .ecc_uncorrectable(ecc_err_valid),
+      .ecc_bank         (ecc_err_bank),
+      .ecc_row          (ecc_err_row)
+  );
+
+  hyl_data_buffer u_data_buffer (
+      .clk              (clk),
+      .rst              (rst),
+      .arr_wr_valid     (da_buf_wr_valid),
+      .arr_wr_beat      (da_buf_wr_beat),
+      .arr_wr_slot      (da_buf_wr_slot),
+      .arr_wr_data      (da_buf_wr_data),
+      .arr_wr_err       (da_buf_wr_err),
+      .mem_wr_valid     (mh_buf_wr_valid),
+      .mem_wr_ready     (mh_buf_wr_ready),
+      .mem_wr_slot      (mh_buf_wr_slot),
+      .mem_wr_data      (mh_buf_wr_data),
+      .mem_wr_err       (mh_buf_wr_err),
+      .core_wr_valid    (core_wr_valid),
+      .core_wr_ready    (core_wr_ready),
+      .core_wr_slot     (core_wr_slot),
+      .core_wr_beat     (core_wr_beat),
+      .core_wr_data     (core_wr_data),
+      .arr_rd_valid     (da_buf_rd_valid),
+      .arr_rd_beat      (da_buf_rd_beat),
+      .arr_rd_slot      (da_buf_rd_slot),
+      .arr_rd_data      (da_buf_rd_data),
+      .out_rd_valid     (out_rd_valid),
+      .out_rd_ready     (out_rd_ready),
+      .out_rd_slot      (out_rd_slot),
+      .out_rd_beat      (out_rd_beat),
+      .out_rd_data_valid(out_rd_data_valid),
+      .out_rd_data      (out_rd_data),
+      .out_rd_err       (out_rd_err),
+      .mw_rd_valid      (mh_buf_rd_valid),
+      .mw_rd_ready      (mh_buf_rd_ready),
+      .mw_rd_slot       (mh_buf_rd_slot),
+      .mw_rd_data_valid (mh_buf_rd_data_valid),
+      .mw_rd_data       (mh_buf_rd_data)
+  );
+
+  hyl_mem_handler u_mem_handler (
+      .clk              (clk),
+      .rst              (rst),
+      .rd_valid         (rd_valid),
+      .rd_ready         (rd_ready),
+      .rd_entry         (rd_entry),
+      .rd_line          (rd_line),
+      .rd_done_valid    (rd_done_valid),
+      .rd_done_entry    (rd_done_entry),
+      .rd_done_err      (rd_done_err),
+      .wb_alloc_ready   (wb_alloc_ready),
+      .wb_alloc_index   (wb_alloc_index),
+      .wb_alloc_valid   (wb_alloc_valid),
+      .wb_send_valid    (wb_send_valid),
+      .wb_send_index    (wb_send_index),
+      .wb_send_line     (wb_send_line),
+      .wb_cancel_valid  (wb_cancel_valid),
+      .wb_cancel_index  (wb_cancel_index),
+      .wb_idle          (wb_idle),
+      .wr_err_event     (mem_wr_err),
+      .buf_wr_valid     (mh_buf_wr_valid),
+      .buf_wr_ready     (mh_buf_wr_ready),
+      .buf_wr_slot      (mh_buf_wr_slot),
+      .buf_wr_data      (mh_buf_wr_data),
+      .buf_wr_err       (mh_buf_wr_err),
+      .buf_rd_valid     (mh_buf_rd_valid),
+      .buf_rd_ready     (mh_buf_rd_ready),
+      .buf_rd_slot      (mh_buf_rd_slot),
+      .buf_rd_data_valid(mh_buf_rd_data_valid),
+      .buf_rd_data      (mh_buf_rd_data),
+      .m_mem_rd_valid   (m_mem_rd_valid),
+      .m_mem_rd_ready   (m_mem_rd_ready),
+      .m_mem_rd_id      (m_mem_rd_id),
+      .m_mem_rd_line    (m_mem_rd_line),
+      .s_mem_rdata_valid(s_mem_rdata_valid),
+      .s_mem_rdata_ready(s_mem_rdata_ready),
+      .s_mem_rdata_id   (s_mem_rdata_id),
+      .s_mem_rdata      (s_mem_rdata),
+      .s_mem_rdata_err  (s_mem_rdata_err),
+      .m_mem_wr_valid   (m_mem_wr_valid),
+      .m_mem_wr_ready   (m_mem_wr_ready),
+      .m_mem_wr_id      (m_mem_wr_id),
+      .m_mem_wr_line    (m_mem_wr_line),
+      .m_mem_wr_data    (m_mem_wr_data),
+      .s_mem_wresp_valid(s_mem_wresp_valid),
+      .s_mem_wresp_id   (s_mem_wresp_id),
+      .s_mem_wresp_err  (s_mem_wresp_err)
+  );
+
+  // Tag SRAMs: one column per way, since a write covers a whole macro word
+  genvar b;
+  genvar w;
+  generate
+    for (b = 0; b < 4; b = b + 1) begin : g_tag_bank
+      for (w = 0; w < `HYL_WAYS; w = w + 1) begin : g_way
+        hyl_sram_sp #(
+            .DEPTH       (1 << ROW_W),
+            .WIDTH       (TAG_ENTRY_W),
+            .ADDR_W      (ROW_W),
+            .READ_LATENCY(1)
+        ) u_tag (
+            .clk  (clk),
+            .ce   (tag_ce[b*`HYL_WAYS+w]),
+            .we   (tag_we[b]),
+            .addr (tag_addr[b*ROW_W+:ROW_W]),
+            .wdata(tag_wdata[b*TAG_ENTRY_W+:TAG_ENTRY_W]),
+            .rdata(tag_rdata[(b*`HYL_WAYS+w)*TAG_ENTRY_W+:TAG_ENTRY_W])
+        );
+      end
+
+      hyl_sram_sp #(
+          .DEPTH       (1 << ROW_W),
+          .WIDTH       (ROW_BITS),
+          .ADDR_W      (ROW_W),
+          .READ_LATENCY(1)
+      ) u_repl_row (
+          .clk  (clk),
+          .ce   (repl_ce[b]),
+          .we   (repl_we[b]),
+          .addr (repl_addr[b*ROW_W+:ROW_W]),
+          .wdata(repl_wdata[b*ROW_BITS+:ROW_BITS]),
+          .rdata(repl_rdata[b*ROW_BITS+:ROW_BITS])
+      );
+    end
+  endgenerate
+
+  // Event pulses
+  wire read_issue = w_valid && !w_hold && (w_kind == `HYL_PASS_REQ) && !w_id[`HYL_ID_W-1];
+  assign evt[`HYL_EVT_READ_HIT] = read_issue &&
+      ((w_act == `HYL_ACT_GRANT) || (w_act == `HYL_ACT_SNOOP));
+  assign evt[`HYL_EVT_READ_MISS] = read_issue && (w_act == `HYL_ACT_MISS);
+  assign evt[`HYL_EVT_SNOOP] = snoop_sent;
+  assign evt[`HYL_EVT_WRITE_BACK] = commit_valid && commit_id[`HYL_ID_W-1];
+  assign evt[`HYL_EVT_MEM_READ] = m_mem_rd_valid && m_mem_rd_ready;
+  assign evt[`HYL_EVT_MEM_WRITE] = m_mem_wr_valid && m_mem_wr_ready;
+  assign evt[`HYL_EVT_ECC_CORRECTED] = ecc_corrected;
+  assign evt[`HYL_EVT_PARK] = w_parked;
+
+  // I/O requests do not reach the slices until the bridge lands
+  wire unused_ok = &{1'b0, cfg_io_mask, wb_idle};
+
+endmodule

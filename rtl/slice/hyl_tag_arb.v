@@ -1,0 +1,184 @@
+`include "hyl_defs.vh"
+
+// Pass arbitration. One pass enters per cycle, completions first, then
+// writebacks, then requests, round-robin within a class. A requester is skipped
+// while a pass on its set is in flight, while its tag bank is taken by the
+// write stage of the pass now in decide, or while its data bank is reserved in
+// the cycles it would need. A read is commanded from decide (three cycles after
+// arbitration) and a write from the write stage (four cycles after), and each
+// holds its bank for the two cycles after its command.
+module hyl_tag_arb #(
+    parameter NUM_REQ = 40,
+    parameter SET_W   = `HYL_SET_W
+) (
+    input wire clk,
+    input wire rst,
+    input wire enable,
+
+    input wire [            NUM_REQ-1:0] req_want,
+    input wire [          2*NUM_REQ-1:0] req_class,
+    input wire [`HYL_DUSE_W*NUM_REQ-1:0] req_duse,
+    input wire [      SET_W*NUM_REQ-1:0] req_set,
+
+    // Sets in flight (S1, S2, decide, write) and the decide stage's bank
+    input wire [        3:0] flight_valid,
+    input wire [4*SET_W-1:0] flight_set,
+    input wire               decide_valid,
+    input wire [        1:0] decide_bank,
+
+    output wire                 grant_valid,
+    output wire [  NUM_REQ-1:0] grant,
+    output reg  [`HYL_ID_W-1:0] grant_id,
+
+    // A data array write is commanded three cycles from now
+    output wire write_in_3
+);
+
+  localparam RES_W = 8;
+
+  // Data bank reservations: bit k is the bank busy k cycles from now
+  reg [RES_W-1:0] bank_res_reg[0:3];
+  reg [RES_W-1:0] bank_res_next[0:3];
+  reg [RES_W-1:0] write_res_reg;
+  reg [RES_W-1:0] write_res_next;
+  reg [RES_W-1:0] read_res_reg;
+  reg [RES_W-1:0] read_res_next;
+
+  localparam [RES_W-1:0] READ_BUSY = 8'b0011_0000;
+  localparam [RES_W-1:0] WRITE_BUSY = 8'b0110_0000;
+  localparam [RES_W-1:0] WRITE_CMD = 8'b0001_0000;
+  localparam [RES_W-1:0] READ_CMD = 8'b0000_1000;
+
+  wire [NUM_REQ-1:0] eligible;
+  integer req;
+  integer bank;
+
+  genvar r;
+  genvar f;
+  generate
+    for (r = 0; r < NUM_REQ; r = r + 1) begin : g_req
+      wire [SET_W-1:0] set = req_set[r*SET_W+:SET_W];
+      wire [1:0] req_bank = set[1:0];
+      wire [`HYL_DUSE_W-1:0] use_kind = req_duse[r*`HYL_DUSE_W+:`HYL_DUSE_W];
+      wire [3:0] set_match;
+      for (f = 0; f < 4; f = f + 1) begin : g_flight
+        assign set_match[f] = flight_valid[f] && (flight_set[f*SET_W+:SET_W] == set);
+      end
+      wire tag_bank_busy = decide_valid && (decide_bank == req_bank);
+      // Commands of one kind also keep a cycle apart, because each moves its
+      // two beats through one buffer port in consecutive cycles
+      wire command_busy = ((use_kind == `HYL_DUSE_READ) && read_res_reg[2]) ||
+          ((use_kind == `HYL_DUSE_WRITE) && write_res_reg[3]);
+      wire data_bank_busy = ((use_kind == `HYL_DUSE_READ) &&
+          ((bank_res_reg[req_bank] & READ_BUSY) != {RES_W{1'b0}})) ||
+          ((use_kind == `HYL_DUSE_WRITE) &&
+          ((bank_res_reg[req_bank] & WRITE_BUSY) != {RES_W{1'b0}}));
+      assign eligible[r] = enable && req_want[r] && !(|set_match) && !tag_bank_busy &&
+          !data_bank_busy && !command_busy;
+    end
+  endgenerate
+
+  // Classes by priority
+  reg [NUM_REQ-1:0] class_req[0:2];
+  always @(*) begin
+    for (req = 0; req < NUM_REQ; req = req + 1) begin
+      class_req[0][req] = eligible[req] && (req_class[2*req+:2] == 2'd0);
+      class_req[1][req] = eligible[req] && (req_class[2*req+:2] == 2'd1);
+      class_req[2][req] = eligible[req] && (req_class[2*req+:2] == 2'd2);
+    end
+  end
+
+  wire [NUM_REQ-1:0] class_grant[0:2];
+  wire [2:0] class_any;
+  wire [2:0] class_take;
+
+  genvar c;
+  generate
+    for (c = 0; c < 3; c = c + 1) begin : g_class
+      assign class_any[c] = |class_req[c];
+      hyl_rr_arb #(
+          .N(NUM_REQ)
+      ) u_rr (
+          .clk    (clk),
+          .rst    (rst),
+          .req    (class_req[c]),
+          .advance(class_take[c]),
+          .grant  (class_grant[c])
+      );
+    end
+  endgenerate
+
+  assign class_take[0] = class_any[0];
+  assign class_take[1] = class_any[1] && !class_any[0];
+  assign class_take[2] = class_any[2] && !class_any[0] && !class_any[1];
+
+  assign grant = class_take[0] ? class_grant[0] : class_take[1] ? class_grant[1] :
+      class_take[2] ? class_grant[2] : {NUM_REQ{1'b0}};
+  assign grant_valid = |class_any;
+
+  always @(*) begin
+    grant_id = {`HYL_ID_W{1'b0}};
+    for (req = 0; req < NUM_REQ; req = req + 1) begin
+      if (grant[req]) begin
+        grant_id = req[`HYL_ID_W-1:0];
+      end
+    end
+  end
+
+  // Granted pass's bank and data use
+  reg [1:0] grant_bank;
+  reg [`HYL_DUSE_W-1:0] grant_use;
+  always @(*) begin
+    grant_bank = 2'd0;
+    grant_use  = `HYL_DUSE_NONE;
+    for (req = 0; req < NUM_REQ; req = req + 1) begin
+      if (grant[req]) begin
+        grant_bank = req_set[req*SET_W+:2];
+        grant_use  = req_duse[req*`HYL_DUSE_W+:`HYL_DUSE_W];
+      end
+    end
+  end
+
+  always @(*) begin
+    for (bank = 0; bank < 4; bank = bank + 1) begin
+      bank_res_next[bank] = bank_res_reg[bank];
+      if (grant_valid && (grant_bank == bank[1:0])) begin
+        if (grant_use == `HYL_DUSE_READ) begin
+          bank_res_next[bank] = bank_res_next[bank] | READ_BUSY;
+        end else if (grant_use == `HYL_DUSE_WRITE) begin
+          bank_res_next[bank] = bank_res_next[bank] | WRITE_BUSY;
+        end
+      end
+      bank_res_next[bank] = bank_res_next[bank] >> 1;
+    end
+    write_res_next = write_res_reg;
+    if (grant_valid && (grant_use == `HYL_DUSE_WRITE)) begin
+      write_res_next = write_res_next | WRITE_CMD;
+    end
+    write_res_next = write_res_next >> 1;
+    read_res_next  = read_res_reg;
+    if (grant_valid && (grant_use == `HYL_DUSE_READ)) begin
+      read_res_next = read_res_next | READ_CMD;
+    end
+    read_res_next = read_res_next >> 1;
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      for (bank = 0; bank < 4; bank = bank + 1) begin
+        bank_res_reg[bank] <= {RES_W{1'b0}};
+      end
+      write_res_reg <= {RES_W{1'b0}};
+      read_res_reg  <= {RES_W{1'b0}};
+    end else begin
+      for (bank = 0; bank < 4; bank = bank + 1) begin
+        bank_res_reg[bank] <= bank_res_next[bank];
+      end
+      write_res_reg <= write_res_next;
+      read_res_reg  <= read_res_next;
+    end
+  end
+
+  assign write_in_3 = write_res_reg[3];
+
+endmodule

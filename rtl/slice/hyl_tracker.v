@@ -1,0 +1,731 @@
+`include "hyl_defs.vh"
+
+// Transaction tracker: 32 request entries and eight writeback slots (one per
+// core). Requests enter a free entry straight from the fabric, and every entry
+// joins its line's ordered list at its first pass. The tracker also owns the
+// memory read queue, the writeback buffer reservations, the victim lines, and
+// the read-data and response senders toward the fabric.
+module hyl_tracker #(
+    parameter SLICE_ID = 0,
+    parameter SET_W = `HYL_SET_W
+) (
+    input wire clk,
+    input wire rst,
+    input wire init_done,
+
+    // Fabric side, upstream
+    input  wire                                s_req_valid,
+    output wire                                s_req_ready,
+    input  wire [ `HYL_AGENT_W+`HYL_REQ_W-1:0] s_req_flit,
+    input  wire                                s_ursp_valid,
+    output wire                                s_ursp_ready,
+    input  wire [`HYL_AGENT_W+`HYL_URSP_W-1:0] s_ursp_flit,
+    input  wire                                s_srsp_valid,
+    output wire                                s_srsp_ready,
+    input  wire [`HYL_AGENT_W+`HYL_SRSP_W-1:0] s_srsp_flit,
+    input  wire                                s_udat_valid,
+    output wire                                s_udat_ready,
+    input  wire [`HYL_AGENT_W+`HYL_UDAT_W-1:0] s_udat_flit,
+
+    // Fabric side, downstream
+    output wire                                m_drsp_valid,
+    input  wire                                m_drsp_ready,
+    output wire [`HYL_AGENT_W+`HYL_DRSP_W-1:0] m_drsp_flit,
+    output wire [         `HYL_NUM_AGENTS-1:0] m_ddat_req,
+    input  wire                                m_ddat_go,
+    input  wire [            `HYL_AGENT_W-1:0] m_ddat_go_agent,
+    output wire                                m_ddat_valid,
+    output wire [             `HYL_DDAT_W-1:0] m_ddat_flit,
+
+    // Data buffer
+    output wire                   core_wr_valid,
+    input  wire                   core_wr_ready,
+    output wire [`HYL_SLOT_W-1:0] core_wr_slot,
+    output wire                   core_wr_beat,
+    output wire [`HYL_BEAT_W-1:0] core_wr_data,
+    output wire                   out_rd_valid,
+    input  wire                   out_rd_ready,
+    output wire [`HYL_SLOT_W-1:0] out_rd_slot,
+    output wire                   out_rd_beat,
+    input  wire                   out_rd_data_valid,
+    input  wire [`HYL_BEAT_W-1:0] out_rd_data,
+    input  wire                   out_rd_err,
+
+    // Data array events
+    input wire                   arr_wr_valid,
+    input wire                   arr_wr_beat,
+    input wire [`HYL_SLOT_W-1:0] arr_wr_slot,
+    input wire                   da_done_valid,
+    input wire [`HYL_SLOT_W-1:0] da_done_slot,
+    input wire                   write_in_3,
+
+    // Memory handler
+    output wire                    rd_valid,
+    input  wire                    rd_ready,
+    output wire [`HYL_ENTRY_W-1:0] rd_entry,
+    output wire [ `HYL_LINE_W-1:0] rd_line,
+    input  wire                    rd_done_valid,
+    input  wire [`HYL_ENTRY_W-1:0] rd_done_entry,
+    input  wire                    rd_done_err,
+    input  wire                    wb_alloc_ready,
+    input  wire [   `HYL_WB_W-1:0] wb_alloc_index,
+    output wire                    wb_alloc_valid,
+    output wire                    wb_send_valid,
+    output wire [   `HYL_WB_W-1:0] wb_send_index,
+    output wire [ `HYL_LINE_W-1:0] wb_send_line,
+    output wire                    wb_cancel_valid,
+    output wire [   `HYL_WB_W-1:0] wb_cancel_index,
+
+    // Tag pipeline
+    output wire [              39:0] req_want,
+    input  wire [              39:0] arb_grant,
+    output wire [          2*40-1:0] req_class,
+    output wire [`HYL_DUSE_W*40-1:0] req_duse,
+    output wire [`HYL_PASS_W*40-1:0] req_kind,
+    output wire [`HYL_LINE_W*40-1:0] req_line,
+    output wire [              39:0] req_set_member,
+    output wire [              31:0] ent_holds,
+    output wire [ `HYL_WAY_W*32-1:0] ent_way,
+
+    input  wire                    s1_valid,
+    input  wire [   `HYL_ID_W-1:0] s1_id,
+    input  wire [ `HYL_LINE_W-1:0] s1_line,
+    output wire                    s1_head,
+    output wire [`HYL_AGENT_W-1:0] s1_agent,
+    output wire [             2:0] s1_op,
+    output wire [  `HYL_COS_W-1:0] s1_cos,
+    output wire [  `HYL_WAY_W-1:0] s1_way,
+    output wire [   `HYL_WB_W-1:0] s1_wb_index,
+    output wire                    s1_snp_data,
+    output wire                    s1_snp_dirty,
+    output wire                    s1_snp_kept,
+    output wire                    s1_comp_mode,
+    output wire                    s1_fill_err,
+    output wire                    s1_set_head,
+
+    input  wire                   w_valid,
+    input  wire [  `HYL_ID_W-1:0] w_id,
+    input  wire [      SET_W-1:0] w_set,
+    input  wire [ `HYL_ACT_W-1:0] w_act,
+    input  wire [`HYL_WAIT_W-1:0] w_reason,
+    input  wire                   w_retry,
+    input  wire [            1:0] w_grant,
+    input  wire                   w_deliver,
+    input  wire                   w_comp,
+    input  wire                   w_commit,
+    input  wire [ `HYL_WAY_W-1:0] w_way,
+    input  wire                   w_lock,
+    input  wire [            3:0] w_snp_count,
+    input  wire                   w_vict,
+    input  wire                   w_vict_snoop,
+    input  wire                   w_vict_dirty,
+    input  wire                   w_need_wb,
+    input  wire                   w_need_snpq,
+    input  wire                   w_mem_read,
+    output wire                   w_hold,
+    output wire                   w_parked,
+
+    input wire                   v_valid,
+    input wire [  `HYL_ID_W-1:0] v_id,
+    input wire [            3:0] v_snp_count,
+    input wire [`HYL_LINE_W-1:0] v_line,
+
+    // Wake events and snoop queue room
+    output wire             rel_valid,
+    output wire [SET_W-1:0] rel_set,
+    input  wire             mask_update,
+    output wire             snpq_take,
+    input  wire             snpq_avail,
+
+    // Commit
+    input  wire                      commit_valid,
+    input  wire [     `HYL_ID_W-1:0] commit_id,
+    input  wire                      commit_read_err,
+    input  wire [`HYL_NUM_CORES-1:0] commit_presence_in,
+    output wire [   `HYL_LINE_W-1:0] commit_line,
+    output wire [    `HYL_TXN_W-1:0] commit_txn,
+    output wire [  `HYL_AGENT_W-1:0] commit_agent,
+    output wire [`HYL_NUM_CORES-1:0] commit_presence,
+
+    // Verification hooks
+    output wire                 alloc_valid,
+    output wire [`HYL_ID_W-1:0] alloc_entry,
+    output wire                 retire_valid,
+    output wire [`HYL_ID_W-1:0] retire_entry
+);
+
+  localparam NUM_ENT = `HYL_ENTRIES;
+  localparam NUM_ALL = `HYL_ENTRIES + `HYL_NUM_CORES;
+  localparam [`HYL_SLICE_W-1:0] MY_SLICE = SLICE_ID;
+
+  integer i;
+  genvar g;
+
+  // Per entry and slot state
+  wire [NUM_ALL-1:0] e_valid;
+  wire [`HYL_LINE_W-1:0] e_line[0:NUM_ALL-1];
+  wire [`HYL_AGENT_W-1:0] e_agent[0:NUM_ALL-1];
+  wire [`HYL_TXID_W-1:0] e_txid[0:NUM_ALL-1];
+  wire [2:0] e_op[0:NUM_ALL-1];
+  wire [`HYL_COS_W-1:0] e_cos[0:NUM_ALL-1];
+  wire [NUM_ALL-1:0] e_tail;
+  wire [NUM_ALL-1:0] e_holds;
+  wire [`HYL_WAY_W-1:0] e_way[0:NUM_ALL-1];
+  wire [NUM_ALL-1:0] e_member;
+  wire [`HYL_WAIT_W-1:0] e_reason[0:NUM_ALL-1];
+  wire [NUM_ALL-1:0] e_queue_head;
+  wire [NUM_ALL-1:0] e_victim_phase;
+  wire [NUM_ALL-1:0] e_ddat_ready;
+  wire [NUM_ALL-1:0] e_comp_pend;
+  wire [NUM_ALL-1:0] e_send_req;
+  wire [NUM_ALL-1:0] e_cancel_req;
+  wire [`HYL_WB_W-1:0] e_wb_index[0:NUM_ALL-1];
+  wire [NUM_ALL-1:0] e_wb_reserved;
+  wire [NUM_ALL-1:0] e_ack_block;
+  wire [NUM_ALL-1:0] e_snp_data;
+  wire [NUM_ALL-1:0] e_snp_dirty;
+  wire [NUM_ALL-1:0] e_snp_kept;
+  wire [NUM_ALL-1:0] e_comp_mode;
+  wire [NUM_ALL-1:0] e_fill_err;
+  wire [1:0] e_grant[0:NUM_ALL-1];
+  wire [NUM_ALL-1:0] e_joined;
+  // List heads and predecessors are read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [NUM_ALL-1:0] e_line_head;
+  wire [`HYL_ID_W-1:0] e_pred[0:NUM_ALL-1];
+  wire [3:0] e_snp_count[0:NUM_ALL-1];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Flit fields
+  wire [`HYL_AGENT_W-1:0] req_src = s_req_flit[`HYL_AGENT_W+`HYL_REQ_W-1-:`HYL_AGENT_W];
+  wire [`HYL_REQ_W-1:0] req_body = s_req_flit[`HYL_REQ_W-1:0];
+  wire [`HYL_AGENT_W-1:0] ursp_src = s_ursp_flit[`HYL_AGENT_W+`HYL_URSP_W-1-:`HYL_AGENT_W];
+  wire [`HYL_URSP_W-1:0] ursp_body = s_ursp_flit[`HYL_URSP_W-1:0];
+  wire [`HYL_AGENT_W-1:0] srsp_src = s_srsp_flit[`HYL_AGENT_W+`HYL_SRSP_W-1-:`HYL_AGENT_W];
+  wire [`HYL_SRSP_W-1:0] srsp_body = s_srsp_flit[`HYL_SRSP_W-1:0];
+  wire [`HYL_AGENT_W-1:0] udat_src = s_udat_flit[`HYL_AGENT_W+`HYL_UDAT_W-1-:`HYL_AGENT_W];
+  wire [`HYL_UDAT_W-1:0] udat_body = s_udat_flit[`HYL_UDAT_W-1:0];
+
+  // Fields that name this slice, and the sources of snoop responses, are not needed
+  wire unused_fields = &{
+    1'b0, ursp_body[`HYL_URSP_ENTRY], ursp_body[`HYL_URSP_SLICE], srsp_src,
+    srsp_body[`HYL_SRSP_SLICE], udat_src[`HYL_AGENT_W-1], udat_body[`HYL_UDAT_SLICE]
+  };
+
+  // Request allocation
+  reg [`HYL_ENTRY_W-1:0] free_index;
+  reg free_any;
+  always @(*) begin
+    free_index = {`HYL_ENTRY_W{1'b0}};
+    free_any   = 1'b0;
+    for (i = NUM_ENT - 1; i >= 0; i = i - 1) begin
+      if (!e_valid[i]) begin
+        free_index = i[`HYL_ENTRY_W-1:0];
+        free_any   = 1'b1;
+      end
+    end
+  end
+
+  // Evictions take their core's slot; the hook reports one allocation per cycle
+  wire [1:0] ursp_op = ursp_body[`HYL_URSP_OP];
+  wire ursp_is_evict = (ursp_op == `HYL_URSP_WRITE_BACK) || (ursp_op == `HYL_URSP_EVICT_CLEAN);
+  wire [`HYL_CORE_W-1:0] ursp_core = ursp_src[`HYL_CORE_W-1:0];
+  wire [`HYL_ID_W-1:0] ursp_slot = {1'b1, 2'b00, ursp_core};
+  wire ursp_slot_free = !e_valid[ursp_slot];
+  assign s_ursp_ready = init_done && (!ursp_is_evict || ursp_slot_free);
+  wire ursp_alloc = s_ursp_valid && s_ursp_ready && ursp_is_evict;
+
+  assign s_req_ready = init_done && free_any && !ursp_alloc;
+  wire req_alloc = s_req_valid && s_req_ready;
+
+  assign alloc_valid = ursp_alloc || req_alloc;
+  assign alloc_entry = ursp_alloc ? ursp_slot : {1'b0, free_index};
+
+  // Snoop responses and CompAck
+  wire srsp_comp_ack = srsp_body[`HYL_SRSP_KIND] == `HYL_SRSP_COMP_ACK;
+  wire [`HYL_ENTRY_W-1:0] srsp_entry = srsp_body[`HYL_SRSP_ENTRY];
+  wire slot_retire = commit_valid && commit_id[`HYL_ID_W-1];
+  wire [`HYL_ID_W-1:0] srsp_id = {1'b0, srsp_entry};
+  wire ack_ok = !e_ack_block[srsp_id] && !slot_retire;
+  assign s_srsp_ready = !srsp_comp_ack || ack_ok;
+  wire srsp_accept = s_srsp_valid && s_srsp_ready;
+  wire comp_ack_take = srsp_accept && srsp_comp_ack;
+  wire snp_resp_take = srsp_accept && !srsp_comp_ack;
+
+  assign retire_valid = comp_ack_take || slot_retire;
+  assign retire_entry = slot_retire ? commit_id : {1'b0, srsp_entry};
+  assign rel_valid = comp_ack_take && e_holds[srsp_id];
+  assign rel_set = e_line[srsp_id][SET_W-1:0];
+
+  // Upstream data: writebacks into the core's incoming slot, snoop data into
+  // the entry's slot, or into its writeback buffer entry for a victim
+  wire [1:0] udat_kind = udat_body[`HYL_UDAT_KIND];
+  wire [`HYL_ENTRY_W-1:0] udat_entry = udat_body[`HYL_UDAT_ENTRY];
+  wire udat_beat = udat_body[`HYL_UDAT_BEAT];
+  wire udat_is_wb = udat_kind == `HYL_UDAT_WRITE_BACK;
+  wire [`HYL_ID_W-1:0] udat_id = {1'b0, udat_entry};
+  wire udat_victim = e_victim_phase[udat_id];
+  wire udat_drop = !udat_is_wb && udat_victim && !e_wb_reserved[udat_id];
+  assign core_wr_valid = s_udat_valid && !udat_drop;
+  assign core_wr_slot = udat_is_wb ? (`HYL_SLOT_WB_IN + {3'b000, udat_src[`HYL_CORE_W-1:0]}) :
+      udat_victim ? (`HYL_SLOT_WB_OUT + {3'b000, e_wb_index[udat_id]}) : {1'b0, udat_entry};
+  assign core_wr_beat = udat_beat;
+  assign core_wr_data = udat_body[`HYL_UDAT_DATA];
+  assign s_udat_ready = udat_drop || core_wr_ready;
+  wire udat_accept = s_udat_valid && s_udat_ready;
+
+  // Line list join in S1
+  wire s1_first = s1_valid && !e_joined[s1_id];
+  reg [NUM_ALL-1:0] tail_match;
+  reg [`HYL_ID_W-1:0] tail_id;
+  always @(*) begin
+    tail_id = {`HYL_ID_W{1'b0}};
+    for (i = 0; i < NUM_ALL; i = i + 1) begin
+      tail_match[i] = e_tail[i] && (e_line[i] == s1_line) && (s1_id != i[`HYL_ID_W-1:0]);
+      if (tail_match[i]) begin
+        tail_id = i[`HYL_ID_W-1:0];
+      end
+    end
+  end
+  wire tail_found = |tail_match;
+  wire tail_retires = (comp_ack_take && (tail_id == {1'b0, srsp_entry})) ||
+      (slot_retire && (tail_id == commit_id));
+  wire join_head = !tail_found || tail_retires;
+  assign s1_head = !s1_first || join_head;
+
+  // Pass information in S1
+  assign s1_agent = e_agent[s1_id];
+  assign s1_op = e_op[s1_id];
+  assign s1_cos = e_cos[s1_id];
+  assign s1_way = e_way[s1_id];
+  assign s1_wb_index = e_wb_index[s1_id];
+  assign s1_snp_data = e_snp_data[s1_id];
+  assign s1_snp_dirty = e_snp_dirty[s1_id];
+  assign s1_snp_kept = e_snp_kept[s1_id];
+  assign s1_comp_mode = e_comp_mode[s1_id];
+  assign s1_fill_err = e_fill_err[s1_id];
+  assign s1_set_head = e_member[s1_id] && (e_reason[s1_id] == `HYL_WAIT_SET) && e_queue_head[s1_id];
+
+  // Writeback buffer entries reserved ahead of need
+  reg [1:0] pool_count_reg;
+  reg [1:0] pool_count_next;
+  reg [`HYL_WB_W-1:0] pool_index_reg[0:1];
+  reg [`HYL_WB_W-1:0] pool_index_next[0:1];
+
+  // Write-stage checks against the writeback buffer and the snoop queue
+  wire [`HYL_WAIT_W-1:0] w_old_reason = e_reason[w_id];
+  wire w_member = e_member[w_id];
+  reg wb_waiters;
+  reg snpq_waiters;
+  always @(*) begin
+    wb_waiters   = 1'b0;
+    snpq_waiters = 1'b0;
+    for (i = 0; i < NUM_ALL; i = i + 1) begin
+      if (e_member[i] && (e_reason[i] == `HYL_WAIT_WB)) begin
+        wb_waiters = 1'b1;
+      end
+      if (e_member[i] && (e_reason[i] == `HYL_WAIT_SNPQ)) begin
+        snpq_waiters = 1'b1;
+      end
+    end
+  end
+  wire w_wb_head = w_member && (w_old_reason == `HYL_WAIT_WB) && e_queue_head[w_id];
+  wire w_snpq_head = w_member && (w_old_reason == `HYL_WAIT_SNPQ) && e_queue_head[w_id];
+  wire wb_ok = (pool_count_reg != 2'd0) && (!wb_waiters || w_wb_head);
+  wire snpq_ok = snpq_avail && (!snpq_waiters || w_snpq_head);
+  wire hold_wb = w_need_wb && !wb_ok;
+  wire hold_snpq = w_need_snpq && !snpq_ok;
+  assign w_hold = w_valid && (hold_wb || hold_snpq);
+
+  wire [`HYL_ACT_W-1:0] w_final_act = w_hold ? `HYL_ACT_PARK : w_act;
+  wire [`HYL_WAIT_W-1:0] w_final_reason = w_hold ? (hold_wb ? `HYL_WAIT_WB : `HYL_WAIT_SNPQ) :
+      w_reason;
+  wire w_final_retry = !w_hold && w_retry;
+  wire w_go = w_valid && !w_hold;
+  wire pool_take = w_go && w_need_wb;
+  assign snpq_take = w_go && w_need_snpq;
+  assign w_parked  = w_valid && (w_final_act == `HYL_ACT_PARK);
+
+  // Queue position of a new waiter, and the queue a pass leaves
+  reg [`HYL_POS_W-1:0] join_pos;
+  always @(*) begin
+    join_pos = {`HYL_POS_W{1'b0}};
+    for (i = 0; i < NUM_ALL; i = i + 1) begin
+      if (e_member[i] && (e_reason[i] == w_final_reason) && (w_id != i[`HYL_ID_W-1:0]) &&
+          ((w_final_reason != `HYL_WAIT_SET) || (e_line[i][SET_W-1:0] == w_set))) begin
+        join_pos = join_pos + 1'b1;
+      end
+    end
+  end
+  wire leave_valid = w_valid && w_member &&
+      ((w_final_act != `HYL_ACT_PARK) || (w_final_reason != w_old_reason));
+  wire [`HYL_WAIT_W-1:0] leave_reason = w_old_reason;
+  wire [SET_W-1:0] leave_set = w_set;
+
+  always @(*) begin
+    pool_count_next    = pool_count_reg;
+    pool_index_next[0] = pool_index_reg[0];
+    pool_index_next[1] = pool_index_reg[1];
+    if (pool_take) begin
+      pool_index_next[0] = pool_index_reg[1];
+      pool_count_next    = pool_count_next - 1'b1;
+    end
+    if (wb_alloc_valid) begin
+      pool_index_next[pool_count_next[0]] = wb_alloc_index;
+      pool_count_next = pool_count_next + 1'b1;
+    end
+  end
+
+  assign wb_alloc_valid = wb_alloc_ready && (pool_count_reg != 2'd2);
+  wire wb_avail = pool_count_reg != 2'd0;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      pool_count_reg <= 2'd0;
+    end else begin
+      pool_count_reg <= pool_count_next;
+    end
+    pool_index_reg[0] <= pool_index_next[0];
+    pool_index_reg[1] <= pool_index_next[1];
+  end
+
+  // Victim lines by writeback buffer entry
+  reg [`HYL_LINE_W-1:0] victim_line_reg[0:`HYL_WB_ENTRIES-1];
+  always @(posedge clk) begin
+    if (v_valid && e_wb_reserved[v_id]) begin
+      victim_line_reg[e_wb_index[v_id]] <= v_line;
+    end
+  end
+
+  // Writeback sends and cancels, one of each per cycle
+  reg [`HYL_ID_W-1:0] send_id;
+  reg [`HYL_ID_W-1:0] cancel_id;
+  always @(*) begin
+    send_id   = {`HYL_ID_W{1'b0}};
+    cancel_id = {`HYL_ID_W{1'b0}};
+    for (i = NUM_ENT - 1; i >= 0; i = i - 1) begin
+      if (e_send_req[i]) begin
+        send_id = i[`HYL_ID_W-1:0];
+      end
+      if (e_cancel_req[i]) begin
+        cancel_id = i[`HYL_ID_W-1:0];
+      end
+    end
+  end
+  assign wb_send_valid   = |e_send_req;
+  assign wb_send_index   = e_wb_index[send_id];
+  assign wb_send_line    = victim_line_reg[e_wb_index[send_id]];
+  assign wb_cancel_valid = |e_cancel_req;
+  assign wb_cancel_index = e_wb_index[cancel_id];
+
+  // Memory reads in the order they were decided
+  wire read_push = w_go && w_mem_read;
+  wire read_head_valid;
+  wire [`HYL_ENTRY_W-1:0] read_head;
+  // The queue never overflows: an entry has at most one read queued
+  wire read_fifo_ready;
+  wire [5:0] read_fifo_count;
+  wire unused_read_fifo = &{1'b0, read_fifo_ready, read_fifo_count};
+
+  hyl_fifo #(
+      .DEPTH(NUM_ENT),
+      .WIDTH(`HYL_ENTRY_W)
+  ) u_read_queue (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(read_push),
+      .s_ready(read_fifo_ready),
+      .s_data (w_id[`HYL_ENTRY_W-1:0]),
+      .m_valid(read_head_valid),
+      .m_ready(rd_ready),
+      .m_data (read_head),
+      .count  (read_fifo_count)
+  );
+
+  assign rd_valid = read_head_valid;
+  assign rd_entry = read_head;
+  assign rd_line  = e_line[{1'b0, read_head}];
+
+  // Read data toward the fabric. A destination's go arrives one cycle after the
+  // request, and beat 0 leaves three cycles after the go. A request is held
+  // back when a data array write would take the buffer's read port in the
+  // cycle our beat 0 read needs it.
+  wire arr_beat0 = arr_wr_valid && !arr_wr_beat && !arr_wr_slot[`HYL_SLOT_W-1];
+  wire [`HYL_ENTRY_W-1:0] arr_entry = arr_wr_slot[`HYL_ENTRY_W-1:0];
+  reg [`HYL_NUM_AGENTS-1:0] ddat_want;
+  always @(*) begin
+    ddat_want = {`HYL_NUM_AGENTS{1'b0}};
+    for (i = 0; i < NUM_ENT; i = i + 1) begin
+      if (e_ddat_ready[i]) begin
+        ddat_want[e_agent[i]] = 1'b1;
+      end
+    end
+    if (arr_beat0) begin
+      ddat_want[e_agent[{1'b0, arr_entry}]] = 1'b1;
+    end
+  end
+  assign m_ddat_req = write_in_3 ? {`HYL_NUM_AGENTS{1'b0}} : ddat_want;
+
+  reg [`HYL_ENTRY_W-1:0] go_entry;
+  reg go_found;
+  always @(*) begin
+    go_entry = {`HYL_ENTRY_W{1'b0}};
+    go_found = 1'b0;
+    for (i = NUM_ENT - 1; i >= 0; i = i - 1) begin
+      if (e_ddat_ready[i] && (e_agent[i] == m_ddat_go_agent)) begin
+        go_entry = i[`HYL_ENTRY_W-1:0];
+        go_found = 1'b1;
+      end
+    end
+  end
+  wire go_take = m_ddat_go && go_found;
+
+  reg [2:0] beat_valid_reg;
+  reg [`HYL_ENTRY_W-1:0] beat_entry_reg[0:3];
+  always @(posedge clk) begin
+    if (rst) begin
+      beat_valid_reg <= 3'd0;
+    end else begin
+      beat_valid_reg <= {beat_valid_reg[1:0], go_take};
+    end
+    beat_entry_reg[0] <= go_entry;
+    beat_entry_reg[1] <= beat_entry_reg[0];
+    beat_entry_reg[2] <= beat_entry_reg[1];
+    beat_entry_reg[3] <= beat_entry_reg[2];
+  end
+
+  // The buffer never refuses these reads; the bound checker asserts it
+  wire unused_out_rd_ready = out_rd_ready;
+  assign out_rd_valid = beat_valid_reg[1] || beat_valid_reg[2];
+  assign out_rd_slot  = {1'b0, beat_valid_reg[1] ? beat_entry_reg[1] : beat_entry_reg[2]};
+  assign out_rd_beat  = !beat_valid_reg[1];
+
+  wire [`HYL_ENTRY_W-1:0] flit_entry = beat_valid_reg[2] ? beat_entry_reg[2] : beat_entry_reg[3];
+  wire flit_beat = !beat_valid_reg[2];
+  wire [1:0] flit_grant = out_rd_err ? `HYL_GRANT_NONE : e_grant[{1'b0, flit_entry}];
+  assign m_ddat_valid = out_rd_data_valid;
+  assign m_ddat_flit = {
+    out_rd_data, flit_beat, out_rd_err, flit_grant, flit_entry, MY_SLICE, e_txid[{1'b0, flit_entry}]
+  };
+
+  // Responses: WbAck after a slot's commit, Comp for a granted Upgrade
+  reg [`HYL_NUM_CORES-1:0] wback_reg;
+  reg [`HYL_NUM_CORES-1:0] wback_next;
+  reg [`HYL_CORE_W-1:0] wback_core;
+  reg [`HYL_ENTRY_W-1:0] comp_entry;
+  always @(*) begin
+    wback_core = {`HYL_CORE_W{1'b0}};
+    comp_entry = {`HYL_ENTRY_W{1'b0}};
+    for (i = `HYL_NUM_CORES - 1; i >= 0; i = i - 1) begin
+      if (wback_reg[i]) begin
+        wback_core = i[`HYL_CORE_W-1:0];
+      end
+    end
+    for (i = NUM_ENT - 1; i >= 0; i = i - 1) begin
+      if (e_comp_pend[i]) begin
+        comp_entry = i[`HYL_ENTRY_W-1:0];
+      end
+    end
+  end
+  wire wback_any = |wback_reg;
+  wire comp_any = |e_comp_pend[NUM_ENT-1:0];
+
+  // The choice is held until the fabric takes it, so the flit stays stable
+  reg drsp_held_reg;
+  reg drsp_held_wback_reg;
+  reg [`HYL_ENTRY_W-1:0] drsp_held_index_reg;
+  wire drsp_wback = drsp_held_reg ? drsp_held_wback_reg : wback_any;
+  wire [`HYL_ENTRY_W-1:0] drsp_index = drsp_held_reg ? drsp_held_index_reg :
+      (wback_any ? {2'b00, wback_core} : comp_entry);
+  wire [`HYL_ID_W-1:0] drsp_id = {1'b0, drsp_index};
+  assign m_drsp_valid = drsp_held_reg || wback_any || comp_any;
+  wire drsp_send = m_drsp_valid && m_drsp_ready;
+  assign m_drsp_flit = drsp_wback ? {
+    {1'b0, drsp_index[`HYL_CORE_W-1:0]},
+    1'b0,
+    {`HYL_ENTRY_W{1'b0}},
+    MY_SLICE,
+    {`HYL_TXID_W{1'b0}},
+      `HYL_DRSP_WB_ACK
+      } : {e_agent[drsp_id], 1'b0, drsp_index, MY_SLICE, e_txid[drsp_id],
+      `HYL_DRSP_COMP
+      };
+
+  always @(*) begin
+    wback_next = wback_reg;
+    if (drsp_send && drsp_wback) begin
+      wback_next[drsp_index[`HYL_CORE_W-1:0]] = 1'b0;
+    end
+    if (slot_retire) begin
+      wback_next[commit_id[`HYL_CORE_W-1:0]] = 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      drsp_held_reg <= 1'b0;
+    end else begin
+      drsp_held_reg <= m_drsp_valid && !m_drsp_ready;
+    end
+    drsp_held_wback_reg <= drsp_wback;
+    drsp_held_index_reg <= drsp_index;
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      wback_reg <= {`HYL_NUM_CORES{1'b0}};
+    end else begin
+      wback_reg <= wback_next;
+    end
+  end
+
+  // Commit report
+  wire [`HYL_AGENT_W-1:0] commit_requester = e_agent[commit_id];
+  wire [`HYL_NUM_CORES-1:0] commit_req_bit = commit_requester[`HYL_AGENT_W-1] ?
+      {`HYL_NUM_CORES{1'b0}} :
+      ({{(`HYL_NUM_CORES - 1) {1'b0}}, 1'b1} << commit_requester[`HYL_CORE_W-1:0]);
+  wire [2:0] commit_op = e_op[commit_id];
+  assign commit_line = e_line[commit_id];
+  assign commit_agent = commit_requester;
+  assign commit_txn = commit_id[`HYL_ID_W-1] ?
+      ((commit_op[1:0] == `HYL_URSP_WRITE_BACK) ? `HYL_TXN_WRITE_BACK : `HYL_TXN_EVICT_CLEAN) :
+      {1'b0, commit_op};
+  assign commit_presence = commit_read_err ? (commit_presence_in & ~commit_req_bit) :
+      commit_presence_in;
+
+  // Entries and slots
+  wire [`HYL_ID_W-1:0] ret0_id = {1'b0, srsp_entry};
+  wire [`HYL_ID_W-1:0] join_pred = tail_id;
+
+  generate
+    for (g = 0; g < NUM_ALL; g = g + 1) begin : g_entry
+      localparam IS_WB = (g >= NUM_ENT) ? 1 : 0;
+      localparam [`HYL_ID_W-1:0] ID = g;
+      localparam [`HYL_CORE_W-1:0] CORE = ID[`HYL_CORE_W-1:0];
+
+      wire alloc_here = IS_WB ? (ursp_alloc && (ursp_core == CORE)) :
+          (req_alloc && (free_index == ID[`HYL_ENTRY_W-1:0]));
+      wire [`HYL_LINE_W-1:0] alloc_line = IS_WB ? ursp_body[`HYL_URSP_LINE] :
+          req_body[`HYL_REQ_LINE];
+      wire [`HYL_AGENT_W-1:0] alloc_agent = IS_WB ? ursp_src : req_src;
+      wire [2:0] alloc_op = IS_WB ? {1'b0, ursp_op} : req_body[`HYL_REQ_OP];
+      wire wb_beat_here = (IS_WB != 0) && udat_accept && udat_is_wb &&
+          (udat_src[`HYL_CORE_W-1:0] == CORE);
+      wire mine_srsp = !IS_WB && (srsp_entry == ID[`HYL_ENTRY_W-1:0]);
+      wire mine_udat = !IS_WB && !udat_is_wb && (udat_entry == ID[`HYL_ENTRY_W-1:0]);
+      wire vread_here = !IS_WB && da_done_valid && (da_done_slot[`HYL_SLOT_W-1-:3] == 3'b101) &&
+          e_wb_reserved[g] && (e_wb_index[g] == da_done_slot[`HYL_WB_W-1:0]) && e_victim_phase[g];
+
+      hyl_tracker_entry #(
+          .IS_WB(IS_WB),
+          .SET_W(SET_W)
+      ) u_entry (
+          .clk(clk),
+          .rst(rst),
+          .alloc_valid(alloc_here),
+          .alloc_line(alloc_line),
+          .alloc_agent(alloc_agent),
+          .alloc_txid(req_body[`HYL_REQ_TXID]),
+          .alloc_op(alloc_op),
+          .alloc_cos(req_body[`HYL_REQ_COS]),
+          .wb_beat_valid(wb_beat_here),
+          .wb_beat(udat_beat),
+          .arb_take(arb_grant[g]),
+          .join_valid(s1_first && (s1_id == ID)),
+          .join_head(join_head),
+          .join_pred(join_pred),
+          .untail(s1_first && tail_found && !tail_retires && (tail_id == ID)),
+          .ret0_valid(comp_ack_take),
+          .ret0_id(ret0_id),
+          .ret1_valid(slot_retire),
+          .ret1_id(commit_id),
+          .w_take(w_valid && (w_id == ID)),
+          .w_act(w_final_act),
+          .w_reason(w_final_reason),
+          .w_retry(w_final_retry),
+          .w_grant(w_grant),
+          .w_deliver(w_deliver),
+          .w_comp(w_comp),
+          .w_commit(w_commit),
+          .w_way(w_way),
+          .w_lock(w_lock),
+          .w_snp_count(w_snp_count),
+          .w_vict(w_vict),
+          .w_vict_snoop(w_vict_snoop),
+          .w_vict_dirty(w_vict_dirty),
+          .w_wb_take(pool_take),
+          .w_wb_index(pool_index_reg[0]),
+          .w_mem_read(w_mem_read),
+          .join_pos(join_pos),
+          .v_take(v_valid && (v_id == ID)),
+          .v_snp_count(v_snp_count),
+          .leave_valid(leave_valid),
+          .leave_reason(leave_reason),
+          .leave_set(leave_set),
+          .rel_valid(rel_valid),
+          .rel_set(rel_set),
+          .mask_update(mask_update),
+          .wb_avail(wb_avail),
+          .snpq_avail(snpq_avail),
+          .srsp_take(snp_resp_take && mine_srsp),
+          .srsp_data(srsp_body[`HYL_SRSP_DATA]),
+          .srsp_dirty(srsp_body[`HYL_SRSP_DIRTY]),
+          .srsp_kept(srsp_body[`HYL_SRSP_FINAL] != `HYL_FINAL_I),
+          .sdat_take(udat_accept && mine_udat),
+          .sdat_beat(udat_beat),
+          .mem_done(rd_done_valid && !IS_WB && (rd_done_entry == ID[`HYL_ENTRY_W-1:0])),
+          .mem_err(rd_done_err),
+          .vread_done(vread_here),
+          .wb_req_ack(((send_id == ID) && wb_send_valid) || ((cancel_id == ID) && wb_cancel_valid)),
+          .arr_beat0(!IS_WB && arr_beat0 && (arr_entry == ID[`HYL_ENTRY_W-1:0])),
+          .ddat_take(!IS_WB && go_take && (go_entry == ID[`HYL_ENTRY_W-1:0])),
+          .comp_sent(!IS_WB && drsp_send && !drsp_wback && (drsp_index == ID[`HYL_ENTRY_W-1:0])),
+          .commit_take(commit_valid && (commit_id == ID)),
+          .commit_err(commit_read_err),
+          .comp_ack(comp_ack_take && mine_srsp),
+          .valid(e_valid[g]),
+          .line(e_line[g]),
+          .agent(e_agent[g]),
+          .txid(e_txid[g]),
+          .op(e_op[g]),
+          .cos(e_cos[g]),
+          .list_tail(e_tail[g]),
+          .joined(e_joined[g]),
+          .line_head(e_line_head[g]),
+          .pred(e_pred[g]),
+          .snoop_count(e_snp_count[g]),
+          .holds(e_holds[g]),
+          .way(e_way[g]),
+          .want(req_want[g]),
+          .kind(req_kind[g*`HYL_PASS_W+:`HYL_PASS_W]),
+          .pass_class(req_class[g*2+:2]),
+          .duse(req_duse[g*`HYL_DUSE_W+:`HYL_DUSE_W]),
+          .member(e_member[g]),
+          .reason(e_reason[g]),
+          .queue_head(e_queue_head[g]),
+          .victim_phase(e_victim_phase[g]),
+          .ddat_ready(e_ddat_ready[g]),
+          .comp_pend(e_comp_pend[g]),
+          .wb_send_req(e_send_req[g]),
+          .wb_cancel_req(e_cancel_req[g]),
+          .wb_index(e_wb_index[g]),
+          .wb_reserved(e_wb_reserved[g]),
+          .ack_block(e_ack_block[g]),
+          .snp_data(e_snp_data[g]),
+          .snp_dirty(e_snp_dirty[g]),
+          .snp_kept(e_snp_kept[g]),
+          .comp_mode(e_comp_mode[g]),
+          .fill_err(e_fill_err[g]),
+          .grant(e_grant[g])
+      );
+
+      assign req_line[g*`HYL_LINE_W+:`HYL_LINE_W] = e_line[g];
+      assign req_set_member[g] = e_member[g] && (e_reason[g] == `HYL_WAIT_SET);
+      if (g < NUM_ENT) begin : g_lock
+        assign ent_holds[g] = e_holds[g];
+        assign ent_way[g*`HYL_WAY_W+:`HYL_WAY_W] = e_way[g];
+      end
+    end
+  endgenerate
+
+endmodule

@@ -1,0 +1,663 @@
+`include "hyl_defs.vh"
+
+// One tracker entry, or one core's writeback slot (IS_WB). The entry joins its
+// line's list at its first pass, waits for its predecessor, then runs its
+// transaction as a series of tag pipeline passes. An entry that cannot go on
+// waits in a resource queue, where its position only ever counts down, so
+// waiters of one set, of the writeback buffer or of the snoop queue are served
+// in the order they first waited.
+module hyl_tracker_entry #(
+    parameter IS_WB = 0,
+    parameter SET_W = `HYL_SET_W
+) (
+    input wire clk,
+    input wire rst,
+
+    // Allocation
+    input wire                    alloc_valid,
+    input wire [ `HYL_LINE_W-1:0] alloc_line,
+    input wire [`HYL_AGENT_W-1:0] alloc_agent,
+    input wire [ `HYL_TXID_W-1:0] alloc_txid,
+    input wire [             2:0] alloc_op,
+    input wire [  `HYL_COS_W-1:0] alloc_cos,
+    input wire                    wb_beat_valid,
+    input wire                    wb_beat,
+
+    // Pass issue and line list
+    input wire                 arb_take,
+    input wire                 join_valid,
+    input wire                 join_head,
+    input wire [`HYL_ID_W-1:0] join_pred,
+    input wire                 untail,
+    input wire                 ret0_valid,
+    input wire [`HYL_ID_W-1:0] ret0_id,
+    input wire                 ret1_valid,
+    input wire [`HYL_ID_W-1:0] ret1_id,
+
+    // Pass result
+    input wire                   w_take,
+    input wire [ `HYL_ACT_W-1:0] w_act,
+    input wire [`HYL_WAIT_W-1:0] w_reason,
+    input wire                   w_retry,
+    input wire [            1:0] w_grant,
+    input wire                   w_deliver,
+    input wire                   w_comp,
+    input wire                   w_commit,
+    input wire [ `HYL_WAY_W-1:0] w_way,
+    input wire                   w_lock,
+    input wire [            3:0] w_snp_count,
+    input wire                   w_vict,
+    input wire                   w_vict_snoop,
+    input wire                   w_vict_dirty,
+    input wire                   w_wb_take,
+    input wire [  `HYL_WB_W-1:0] w_wb_index,
+    input wire                   w_mem_read,
+    input wire [ `HYL_POS_W-1:0] join_pos,
+    input wire                   v_take,
+    input wire [            3:0] v_snp_count,
+
+    // Resource queues and wake-up
+    input wire                   leave_valid,
+    input wire [`HYL_WAIT_W-1:0] leave_reason,
+    input wire [      SET_W-1:0] leave_set,
+    input wire                   rel_valid,
+    input wire [      SET_W-1:0] rel_set,
+    input wire                   mask_update,
+    input wire                   wb_avail,
+    input wire                   snpq_avail,
+
+    // Transaction events
+    input wire srsp_take,
+    input wire srsp_data,
+    input wire srsp_dirty,
+    input wire srsp_kept,
+    input wire sdat_take,
+    input wire sdat_beat,
+    input wire mem_done,
+    input wire mem_err,
+    input wire vread_done,
+    input wire wb_req_ack,
+    input wire arr_beat0,
+    input wire ddat_take,
+    input wire comp_sent,
+    input wire commit_take,
+    input wire commit_err,
+    input wire comp_ack,
+
+    // State seen by the tracker and the pipeline
+    output wire                    valid,
+    output wire [ `HYL_LINE_W-1:0] line,
+    output wire [`HYL_AGENT_W-1:0] agent,
+    output wire [ `HYL_TXID_W-1:0] txid,
+    output wire [             2:0] op,
+    output wire [  `HYL_COS_W-1:0] cos,
+    output wire                    list_tail,
+    output wire                    joined,
+    output wire                    line_head,
+    output wire [   `HYL_ID_W-1:0] pred,
+    output wire [             3:0] snoop_count,
+    output wire                    holds,
+    output wire [  `HYL_WAY_W-1:0] way,
+    output wire                    want,
+    output wire [ `HYL_PASS_W-1:0] kind,
+    output wire [             1:0] pass_class,
+    output wire [ `HYL_DUSE_W-1:0] duse,
+    output wire                    member,
+    output wire [ `HYL_WAIT_W-1:0] reason,
+    output wire                    queue_head,
+    output wire                    victim_phase,
+    output wire                    ddat_ready,
+    output wire                    comp_pend,
+    output wire                    wb_send_req,
+    output wire                    wb_cancel_req,
+    output wire [   `HYL_WB_W-1:0] wb_index,
+    output wire                    wb_reserved,
+    output wire                    ack_block,
+    output wire                    snp_data,
+    output wire                    snp_dirty,
+    output wire                    snp_kept,
+    output wire                    comp_mode,
+    output wire                    fill_err,
+    output wire [             1:0] grant
+);
+
+  localparam [2:0] ST_FREE = 3'd0;
+  localparam [2:0] ST_LINE = 3'd1;
+  localparam [2:0] ST_READY = 3'd2;
+  localparam [2:0] ST_PARKED = 3'd3;
+  localparam [2:0] ST_ACTIVE = 3'd4;
+
+  localparam [1:0] PH_SNOOP = 2'd0;
+  localparam [1:0] PH_MISS = 2'd1;
+  localparam [1:0] PH_GRANTED = 2'd2;
+
+  // Control state
+  reg [2:0] state_reg;
+  reg [2:0] state_next;
+  reg [1:0] phase_reg;
+  reg [1:0] phase_next;
+  reg inflight_reg;
+  reg inflight_next;
+  reg joined_reg;
+  reg joined_next;
+  reg tail_reg;
+  reg tail_next;
+  reg [`HYL_ID_W-1:0] pred_reg;
+  reg [`HYL_ID_W-1:0] pred_next;
+  reg holds_reg;
+  reg holds_next;
+  reg member_reg;
+  reg member_next;
+  reg [`HYL_WAIT_W-1:0] reason_reg;
+  reg [`HYL_WAIT_W-1:0] reason_next;
+  reg [`HYL_POS_W-1:0] pos_reg;
+  reg [`HYL_POS_W-1:0] pos_next;
+  reg [3:0] snp_count_reg;
+  reg [3:0] snp_count_next;
+  reg snp_data_reg;
+  reg snp_data_next;
+  reg snp_dirty_reg;
+  reg snp_dirty_next;
+  reg snp_kept_reg;
+  reg snp_kept_next;
+  reg [1:0] beats_reg;
+  reg [1:0] beats_next;
+  reg comp_mode_reg;
+  reg comp_mode_next;
+  reg vict_reg;
+  reg vict_next;
+  reg vict_wait_reg;
+  reg vict_wait_next;
+  reg vict_dirty_reg;
+  reg vict_dirty_next;
+  reg vict_read_reg;
+  reg vict_read_next;
+  reg vict_data_reg;
+  reg vict_data_next;
+  reg wb_res_reg;
+  reg wb_res_next;
+  reg mem_wait_reg;
+  reg mem_wait_next;
+  reg mem_err_reg;
+  reg mem_err_next;
+  reg ddat_ready_reg;
+  reg ddat_ready_next;
+  reg comp_pend_reg;
+  reg comp_pend_next;
+  reg commit_pend_reg;
+  reg commit_pend_next;
+  reg fix_pend_reg;
+  reg fix_pend_next;
+
+  // Transaction fields
+  reg [`HYL_LINE_W-1:0] line_reg;
+  reg [`HYL_AGENT_W-1:0] agent_reg;
+  reg [2:0] op_reg;
+
+  wire [SET_W-1:0] set = line_reg[SET_W-1:0];
+  wire busy = state_reg != ST_FREE;
+  wire is_eviction = (IS_WB != 0);
+  wire evict_clean = op_reg[1:0] == `HYL_URSP_EVICT_CLEAN;
+  wire slot_data_in = evict_clean || (beats_reg == 2'b11);
+  wire pred_retires = (ret0_valid && (ret0_id == pred_reg)) || (ret1_valid && (ret1_id == pred_reg));
+  wire data_in = !snp_data_reg || (beats_reg == 2'b11);
+  wire victim_settled = vict_reg && !vict_wait_reg && (snp_count_reg == 4'd0) && data_in;
+  wire snoop_dirty_data = snp_dirty_reg && snp_data_reg;
+  wire vict_send = victim_settled && wb_res_reg && (snoop_dirty_data || vict_data_reg);
+  wire vict_read_needed = victim_settled && vict_dirty_reg && !snoop_dirty_data && !vict_read_reg;
+  wire vict_quiet = victim_settled && !vict_send && !vict_read_needed && !vict_read_reg;
+  wire vict_cancel = vict_quiet && wb_res_reg;
+  wire is_read_op = (op_reg == `HYL_REQ_READ_SHARED) || (op_reg == `HYL_REQ_READ_UNIQUE) ||
+      ((op_reg == `HYL_REQ_UPGRADE) && !comp_mode_reg);
+
+  // Same key as the queue that is being left
+  wire leave_same = member_reg && leave_valid && (leave_reason == reason_reg) &&
+      ((reason_reg != `HYL_WAIT_SET) || (leave_set == set));
+  wire [`HYL_POS_W-1:0] pos_after_leave = leave_same && (pos_reg != {`HYL_POS_W{1'b0}}) ?
+      pos_reg - 1'b1 : pos_reg;
+  wire head_now = member_reg && (pos_after_leave == {`HYL_POS_W{1'b0}});
+  wire set_event = (rel_valid && (rel_set == set)) || mask_update;
+  wire wake = head_now && (((reason_reg == `HYL_WAIT_SET) && (set_event || (leave_same &&
+      (pos_reg == 6'd1)))) || ((reason_reg == `HYL_WAIT_WB) && wb_avail) ||
+      ((reason_reg == `HYL_WAIT_SNPQ) && snpq_avail));
+
+  // Pass request
+  reg want_comb;
+  reg [`HYL_PASS_W-1:0] kind_comb;
+  reg [1:0] class_comb;
+  reg [`HYL_DUSE_W-1:0] duse_comb;
+
+  always @(*) begin
+    want_comb  = 1'b0;
+    kind_comb  = `HYL_PASS_REQ;
+    class_comb = 2'd2;
+    duse_comb  = `HYL_DUSE_NONE;
+    if (!inflight_reg) begin
+      if (state_reg == ST_READY) begin
+        if (is_eviction) begin
+          want_comb  = slot_data_in;
+          kind_comb  = `HYL_PASS_EVICT;
+          class_comb = 2'd1;
+          duse_comb  = evict_clean ? `HYL_DUSE_NONE : `HYL_DUSE_WRITE;
+        end else begin
+          want_comb = 1'b1;
+          duse_comb = `HYL_DUSE_READ;
+        end
+      end else if (state_reg == ST_ACTIVE) begin
+        class_comb = 2'd0;
+        case (phase_reg)
+          PH_SNOOP: begin
+            want_comb = (snp_count_reg == 4'd0) && data_in;
+            kind_comb = `HYL_PASS_SNPDONE;
+            if (snp_data_reg && snp_dirty_reg && (op_reg == `HYL_REQ_READ_SHARED)) begin
+              duse_comb = `HYL_DUSE_WRITE;
+            end else if (!snp_data_reg && is_read_op) begin
+              duse_comb = `HYL_DUSE_READ;
+            end
+          end
+          PH_MISS: begin
+            if (vict_read_needed) begin
+              want_comb = 1'b1;
+              kind_comb = `HYL_PASS_VICT;
+              duse_comb = `HYL_DUSE_READ;
+            end else begin
+              want_comb = !mem_wait_reg && !vict_reg;
+              kind_comb = `HYL_PASS_FILL;
+              duse_comb = mem_err_reg ? `HYL_DUSE_NONE : `HYL_DUSE_WRITE;
+            end
+          end
+          default: begin
+            want_comb = fix_pend_reg && !commit_pend_reg;
+            kind_comb = `HYL_PASS_FIX;
+          end
+        endcase
+      end
+    end
+  end
+
+  // Next state
+  always @(*) begin
+    state_next       = state_reg;
+    phase_next       = phase_reg;
+    inflight_next    = inflight_reg;
+    joined_next      = joined_reg;
+    tail_next        = tail_reg;
+    pred_next        = pred_reg;
+    holds_next       = holds_reg;
+    member_next      = member_reg;
+    reason_next      = reason_reg;
+    pos_next         = pos_after_leave;
+    snp_count_next   = snp_count_reg;
+    snp_data_next    = snp_data_reg;
+    snp_dirty_next   = snp_dirty_reg;
+    snp_kept_next    = snp_kept_reg;
+    beats_next       = beats_reg;
+    comp_mode_next   = comp_mode_reg;
+    vict_next        = vict_reg;
+    vict_wait_next   = vict_wait_reg;
+    vict_dirty_next  = vict_dirty_reg;
+    vict_read_next   = vict_read_reg;
+    vict_data_next   = vict_data_reg;
+    wb_res_next      = wb_res_reg;
+    mem_wait_next    = mem_wait_reg;
+    mem_err_next     = mem_err_reg;
+    ddat_ready_next  = ddat_ready_reg;
+    comp_pend_next   = comp_pend_reg;
+    commit_pend_next = commit_pend_reg;
+    fix_pend_next    = fix_pend_reg;
+
+    // Writeback data lands before or after its header
+    if (wb_beat_valid) begin
+      beats_next[wb_beat] = 1'b1;
+    end
+
+    if (arb_take) begin
+      inflight_next = 1'b1;
+    end
+
+    // Line list
+    if (join_valid) begin
+      joined_next = 1'b1;
+      tail_next   = 1'b1;
+      pred_next   = join_pred;
+      if (!join_head) begin
+        state_next = ST_LINE;
+      end
+    end
+    if (untail) begin
+      tail_next = 1'b0;
+    end
+    if ((state_reg == ST_LINE) && pred_retires) begin
+      state_next = ST_READY;
+    end
+
+    // Waiting in a resource queue
+    if (wake && (state_reg == ST_PARKED)) begin
+      state_next = ST_READY;
+    end
+
+    // Pass result
+    if (w_take) begin
+      inflight_next = 1'b0;
+      if (w_act != `HYL_ACT_PARK) begin
+        member_next = 1'b0;
+      end
+      case (w_act)
+        `HYL_ACT_PARK: begin
+          state_next  = w_retry ? ST_READY : ST_PARKED;
+          member_next = 1'b1;
+          reason_next = w_reason;
+          if (!member_reg || (reason_reg != w_reason)) begin
+            pos_next = join_pos;
+          end
+        end
+        `HYL_ACT_GRANT: begin
+          state_next       = ST_ACTIVE;
+          phase_next       = PH_GRANTED;
+          ddat_ready_next  = w_deliver;
+          comp_pend_next   = w_comp;
+          commit_pend_next = w_commit;
+          if (w_lock) begin
+            holds_next = 1'b1;
+          end
+        end
+        `HYL_ACT_SNOOP: begin
+          state_next     = ST_ACTIVE;
+          phase_next     = PH_SNOOP;
+          snp_count_next = w_snp_count;
+          snp_data_next  = 1'b0;
+          snp_dirty_next = 1'b0;
+          snp_kept_next  = 1'b0;
+          beats_next     = 2'b00;
+          comp_mode_next = w_comp;
+          holds_next     = w_lock;
+        end
+        `HYL_ACT_MISS: begin
+          state_next      = ST_ACTIVE;
+          phase_next      = PH_MISS;
+          holds_next      = 1'b1;
+          snp_count_next  = 4'd0;
+          snp_data_next   = 1'b0;
+          snp_dirty_next  = 1'b0;
+          beats_next      = 2'b00;
+          vict_next       = w_vict;
+          vict_wait_next  = w_vict_snoop;
+          vict_dirty_next = w_vict_dirty;
+          vict_read_next  = 1'b0;
+          vict_data_next  = 1'b0;
+          wb_res_next     = w_wb_take;
+          mem_wait_next   = w_mem_read;
+          mem_err_next    = 1'b0;
+          comp_mode_next  = 1'b0;
+        end
+        `HYL_ACT_DONE: begin
+          if (phase_reg == PH_MISS) begin
+            vict_read_next = 1'b1;
+          end else begin
+            fix_pend_next = 1'b0;
+          end
+        end
+        default: begin
+        end
+      endcase
+    end
+
+    // Victim entry read back
+    if (v_take) begin
+      vict_wait_next = 1'b0;
+      snp_count_next = v_snp_count;
+    end
+
+    // Snoop responses and snoop data
+    if (srsp_take) begin
+      snp_count_next = snp_count_next - 1'b1;
+      if (srsp_data) begin
+        snp_data_next = 1'b1;
+      end
+      if (srsp_dirty) begin
+        snp_dirty_next = 1'b1;
+      end
+      if (srsp_kept) begin
+        snp_kept_next = 1'b1;
+      end
+    end
+    if (sdat_take) begin
+      beats_next[sdat_beat] = 1'b1;
+    end
+
+    // Memory read
+    if (mem_done) begin
+      mem_wait_next = 1'b0;
+      mem_err_next  = mem_err;
+    end
+
+    // Victim data in the writeback buffer, or nothing to write
+    if (vread_done) begin
+      vict_data_next = 1'b1;
+    end
+    if ((wb_req_ack && (vict_send || vict_cancel)) || (vict_quiet && !wb_res_reg)) begin
+      vict_next      = 1'b0;
+      vict_read_next = 1'b0;
+      vict_data_next = 1'b0;
+      wb_res_next    = 1'b0;
+    end
+
+    // Delivery
+    if (arr_beat0) begin
+      ddat_ready_next = 1'b1;
+    end
+    if (ddat_take) begin
+      ddat_ready_next = 1'b0;
+    end
+    if (comp_sent) begin
+      comp_pend_next = 1'b0;
+    end
+    if (commit_take) begin
+      commit_pend_next = 1'b0;
+      if (commit_err) begin
+        fix_pend_next = 1'b1;
+      end
+    end
+
+    // Retirement
+    if (comp_ack || (is_eviction && commit_take)) begin
+      state_next       = ST_FREE;
+      joined_next      = 1'b0;
+      tail_next        = 1'b0;
+      holds_next       = 1'b0;
+      member_next      = 1'b0;
+      inflight_next    = 1'b0;
+      ddat_ready_next  = 1'b0;
+      comp_pend_next   = 1'b0;
+      commit_pend_next = 1'b0;
+      fix_pend_next    = 1'b0;
+      vict_next        = 1'b0;
+      wb_res_next      = 1'b0;
+      beats_next       = 2'b00;
+    end
+
+    // Writeback slots keep only their list, queue and commit state
+    if (is_eviction) begin
+      phase_next      = PH_GRANTED;
+      holds_next      = 1'b0;
+      snp_count_next  = 4'd0;
+      snp_data_next   = 1'b0;
+      snp_dirty_next  = 1'b0;
+      snp_kept_next   = 1'b0;
+      comp_mode_next  = 1'b0;
+      vict_next       = 1'b0;
+      vict_wait_next  = 1'b0;
+      vict_dirty_next = 1'b0;
+      vict_read_next  = 1'b0;
+      vict_data_next  = 1'b0;
+      wb_res_next     = 1'b0;
+      mem_wait_next   = 1'b0;
+      mem_err_next    = 1'b0;
+      ddat_ready_next = 1'b0;
+      comp_pend_next  = 1'b0;
+      fix_pend_next   = 1'b0;
+    end
+
+    if (alloc_valid) begin
+      state_next       = ST_READY;
+      inflight_next    = 1'b0;
+      joined_next      = 1'b0;
+      tail_next        = 1'b0;
+      holds_next       = 1'b0;
+      member_next      = 1'b0;
+      ddat_ready_next  = 1'b0;
+      comp_pend_next   = 1'b0;
+      commit_pend_next = 1'b0;
+      fix_pend_next    = 1'b0;
+      vict_next        = 1'b0;
+      wb_res_next      = 1'b0;
+      mem_wait_next    = 1'b0;
+      comp_mode_next   = 1'b0;
+      if (!is_eviction) begin
+        beats_next = 2'b00;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      state_reg       <= ST_FREE;
+      phase_reg       <= PH_GRANTED;
+      inflight_reg    <= 1'b0;
+      joined_reg      <= 1'b0;
+      tail_reg        <= 1'b0;
+      pred_reg        <= {`HYL_ID_W{1'b0}};
+      holds_reg       <= 1'b0;
+      member_reg      <= 1'b0;
+      reason_reg      <= `HYL_WAIT_SET;
+      pos_reg         <= {`HYL_POS_W{1'b0}};
+      snp_count_reg   <= 4'd0;
+      snp_data_reg    <= 1'b0;
+      snp_dirty_reg   <= 1'b0;
+      snp_kept_reg    <= 1'b0;
+      beats_reg       <= 2'b00;
+      comp_mode_reg   <= 1'b0;
+      vict_reg        <= 1'b0;
+      vict_wait_reg   <= 1'b0;
+      vict_dirty_reg  <= 1'b0;
+      vict_read_reg   <= 1'b0;
+      vict_data_reg   <= 1'b0;
+      wb_res_reg      <= 1'b0;
+      mem_wait_reg    <= 1'b0;
+      mem_err_reg     <= 1'b0;
+      ddat_ready_reg  <= 1'b0;
+      comp_pend_reg   <= 1'b0;
+      commit_pend_reg <= 1'b0;
+      fix_pend_reg    <= 1'b0;
+    end else begin
+      state_reg       <= state_next;
+      phase_reg       <= phase_next;
+      inflight_reg    <= inflight_next;
+      joined_reg      <= joined_next;
+      tail_reg        <= tail_next;
+      pred_reg        <= pred_next;
+      holds_reg       <= holds_next;
+      member_reg      <= member_next;
+      reason_reg      <= reason_next;
+      pos_reg         <= pos_next;
+      snp_count_reg   <= snp_count_next;
+      snp_data_reg    <= snp_data_next;
+      snp_dirty_reg   <= snp_dirty_next;
+      snp_kept_reg    <= snp_kept_next;
+      beats_reg       <= beats_next;
+      comp_mode_reg   <= comp_mode_next;
+      vict_reg        <= vict_next;
+      vict_wait_reg   <= vict_wait_next;
+      vict_dirty_reg  <= vict_dirty_next;
+      vict_read_reg   <= vict_read_next;
+      vict_data_reg   <= vict_data_next;
+      wb_res_reg      <= wb_res_next;
+      mem_wait_reg    <= mem_wait_next;
+      mem_err_reg     <= mem_err_next;
+      ddat_ready_reg  <= ddat_ready_next;
+      comp_pend_reg   <= comp_pend_next;
+      commit_pend_reg <= commit_pend_next;
+      fix_pend_reg    <= fix_pend_next;
+    end
+  end
+
+  // Transaction fields
+  always @(posedge clk) begin
+    if (alloc_valid) begin
+      line_reg  <= alloc_line;
+      agent_reg <= alloc_agent;
+      op_reg    <= alloc_op;
+    end
+  end
+
+  generate
+    if (IS_WB == 0) begin : g_request_fields
+      reg [`HYL_TXID_W-1:0] txid_reg;
+      reg [`HYL_COS_W-1:0] cos_reg;
+      reg [`HYL_WAY_W-1:0] way_reg;
+      reg [1:0] grant_reg;
+      reg [`HYL_WB_W-1:0] wb_index_reg;
+
+      always @(posedge clk) begin
+        if (alloc_valid) begin
+          txid_reg <= alloc_txid;
+          cos_reg  <= alloc_cos;
+        end
+        if (w_take && (w_act == `HYL_ACT_GRANT)) begin
+          grant_reg <= w_grant;
+        end
+        if (w_take && w_lock) begin
+          way_reg <= w_way;
+        end
+        if (w_take && w_wb_take) begin
+          wb_index_reg <= w_wb_index;
+        end
+      end
+
+      assign txid     = txid_reg;
+      assign cos      = cos_reg;
+      assign way      = way_reg;
+      assign grant    = grant_reg;
+      assign wb_index = wb_index_reg;
+    end else begin : g_slot_fields
+      // A writeback slot's core is its index, and it holds no way
+      assign txid     = {`HYL_TXID_W{1'b0}};
+      assign cos      = {`HYL_COS_W{1'b0}};
+      assign way      = {`HYL_WAY_W{1'b0}};
+      assign grant    = `HYL_GRANT_NONE;
+      assign wb_index = {`HYL_WB_W{1'b0}};
+      wire unused_fields = &{1'b0, alloc_txid, alloc_cos, w_grant, w_way, w_wb_index};
+    end
+  endgenerate
+
+  assign valid         = busy;
+  assign line          = line_reg;
+  assign agent         = agent_reg;
+  assign op            = op_reg;
+  assign list_tail     = joined_reg && tail_reg;
+  assign joined        = joined_reg;
+  assign line_head     = joined_reg && (state_reg != ST_LINE) && (state_reg != ST_FREE);
+  assign pred          = pred_reg;
+  assign snoop_count   = snp_count_reg;
+  assign holds         = holds_reg;
+  assign want          = want_comb;
+  assign kind          = kind_comb;
+  assign pass_class    = class_comb;
+  assign duse          = duse_comb;
+  assign member        = member_reg;
+  assign reason        = reason_reg;
+  assign queue_head    = member_reg && (pos_reg == {`HYL_POS_W{1'b0}});
+  assign victim_phase  = (state_reg == ST_ACTIVE) && (phase_reg == PH_MISS);
+  assign ddat_ready    = ddat_ready_reg;
+  assign comp_pend     = comp_pend_reg;
+  assign wb_send_req   = (state_reg == ST_ACTIVE) && (phase_reg == PH_MISS) && vict_send;
+  assign wb_cancel_req = (state_reg == ST_ACTIVE) && (phase_reg == PH_MISS) && vict_cancel;
+  assign wb_reserved   = wb_res_reg;
+  assign ack_block     = commit_pend_reg || fix_pend_reg || inflight_reg;
+  assign snp_data      = snp_data_reg;
+  assign snp_dirty     = snp_dirty_reg;
+  assign snp_kept      = snp_kept_reg;
+  assign comp_mode     = comp_mode_reg;
+  assign fill_err      = mem_err_reg;
+
+endmodule

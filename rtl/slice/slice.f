@@ -1,0 +1,7 @@
+rtl/slice/hyl_presence.v
+rtl/slice/hyl_coh_engine.v
+rtl/slice/hyl_tag_arb.v
+rtl/slice/hyl_tag_pipe.v
+rtl/slice/hyl_tracker_entry.v
+rtl/slice/hyl_tracker.v
+rtl/slice/hyl_slice.v
