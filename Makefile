@@ -1,0 +1,107 @@
+# Hauyne LLC: lint, tests, elaboration check, synthesis and model checking
+
+BUILD_DIR ?= build
+FLOW_HOME ?= /opt/orfs/flow
+JOBS ?= $(shell nproc)
+TEST_TIMEOUT ?= 600
+VERILATOR_JOBS ?= 2
+
+TOP := hyl_llc_top
+FILELIST := rtl/hyl_llc.f
+WAIVERS := rtl/lint_waivers.vlt
+SDC := syn/hyl_llc.sdc
+
+# Shipped builds and their INCLUSIVE value
+BUILDS := inc noninc
+inclusive_inc := 1
+inclusive_noninc := 0
+
+# SRAM macros, read as black boxes
+MACRO_LIBS := $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/fake*.lib)
+MACROS := $(basename $(notdir $(MACRO_LIBS)))
+MACRO_STUBS := $(abspath $(BUILD_DIR))/macros/macros.v
+
+# Modules that synthesis keeps whole, for their flop counts
+SYNTH_KEEP ?= hyl_slice
+
+# Units whose mutants run in CI
+MUTANT_UNITS ?=
+
+include tools/tools.mk
+
+# Verilator in place of the simulator: make test SIMULATOR=verilator
+ifeq ($(SIMULATOR),verilator)
+SIM_BUILD := verilator --binary --quiet --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	--x-assign unique --x-initial unique -j $(VERILATOR_JOBS) \
+	--Mdir {objdir} --top-module {top} -f {filelist} {params}
+SIM_RUN := {objdir}/V{top} +verilator+seed+{seed} {plusargs}
+SIM_RANDOM_INIT := +verilator+rand+reset+2
+endif
+export SIM_BUILD SIM_RUN SIM_RANDOM_INIT
+
+# slang waivers are the lines "// slang -Wno-NAME: reason" of the waiver file
+SLANG_WAIVERS = $(shell sed -n 's|^// slang \(-Wno-[a-z0-9-]*\):.*|\1|p' $(WAIVERS) 2>/dev/null)
+
+.PHONY: all lint test elab model synth pnr mutants coverage formal clean
+.PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix synth-,$(BUILDS))
+
+all: lint test elab
+
+$(MACRO_STUBS): $(MACRO_LIBS)
+	@test -n "$(MACRO_LIBS)" || { echo "no macro Liberty files in $(FLOW_HOME)"; exit 1; }
+	@echo "macro stubs: $@"
+	@mkdir -p $(@D)
+	@yosys -q -p "$(foreach lib,$^,read_liberty -lib $(lib);) write_verilog -blackboxes $@"
+
+# Both builds at once, since each Verilator run takes about a minute
+lint:
+	$(MAKE) --no-print-directory -j 2 -O $(addprefix lint-,$(BUILDS))
+
+$(addprefix lint-,$(BUILDS)): lint-%: $(FILELIST) $(WAIVERS) $(MACRO_STUBS)
+	verilator --lint-only --quiet -Wall --top-module $(TOP) -GINCLUSIVE=$(inclusive_$*) \
+		$(WAIVERS) $(MACRO_STUBS) -f $(FILELIST)
+	slang -q -Wextra -Werror $(SLANG_WAIVERS) --top $(TOP) -G INCLUSIVE=$(inclusive_$*) \
+		$(MACRO_STUBS) -f $(FILELIST)
+
+elab: $(addprefix elab-,$(BUILDS))
+
+$(addprefix elab-,$(BUILDS)): elab-%: $(FILELIST) $(MACRO_STUBS)
+	$(call ELAB_CHECK,$(TOP),$(FILELIST),$(inclusive_$*),$(MACRO_STUBS),$(MACROS))
+
+# The reference model's own test runs first, since its closing line is not the suite's
+test: $(BUILD_DIR)/test_ref
+	$(BUILD_DIR)/test_ref
+	python3 dv/run_tests.py --build-dir $(BUILD_DIR)/test --jobs $(JOBS) \
+		--timeout $(TEST_TIMEOUT)
+
+$(BUILD_DIR)/test_ref: dv/model/hyl_ref.c dv/model/hyl_ref.h dv/model/test_ref.c
+	mkdir -p $(@D)
+	cc -std=c99 -O2 -Wall -DHYL_REF_UNIT_TEST -Idv/model -o $@ dv/model/hyl_ref.c dv/model/test_ref.c
+
+model:
+	$(MAKE) -C model BUILD_DIR=$(abspath $(BUILD_DIR))/model
+
+# Flops of every kept module, against the specification's 8,000 a slice
+synth: $(addprefix synth-,$(BUILDS))
+
+$(addprefix synth-,$(BUILDS)): synth-%: $(FILELIST) $(SDC)
+	SYNTH_KEEP="$(SYNTH_KEEP)" $(call SYNTH,$(TOP),$(FILELIST),$(inclusive_$*),$(SDC),$(BUILD_DIR)/synth/$*)
+	@awk '/^=== /{module = ($$2 == "design") ? "the whole design" : $$2} /DFF/{flops[module] += $$1} \
+		END{for (m in flops) printf "%s: %d flops in %s\n", "$*", flops[m], m}' \
+		$(BUILD_DIR)/synth/$*/cells.txt | sort -t: -k2 -n
+
+pnr:
+	@echo "pnr: not set up yet (no layout configuration in syn/)"; exit 1
+
+mutants: dv/mutants/mutants.tsv
+	python3 dv/mutants/run.py --table $< --units "$(MUTANT_UNITS)" \
+		--build-dir $(BUILD_DIR)/mutants --jobs $(JOBS)
+
+coverage:
+	@echo "coverage: not set up yet"; exit 1
+
+formal:
+	@echo "formal: not set up yet"; exit 1
+
+clean:
+	rm -rf $(BUILD_DIR) obj_dir

@@ -1,0 +1,222 @@
+#!/usr/bin/env python3
+"""Build and run the unit and top-level tests in parallel."""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import signal
+import subprocess
+import sys
+import threading
+import time
+from pathlib import Path
+
+BUILDS = {"inc": "1", "noninc": "0"}
+LOG_LIMIT = 64 << 20
+
+
+def template(name):
+    value = os.environ.get(name)
+    if value is None:
+        sys.exit(f"run_tests: {name} is not set (run through make)")
+    return value
+
+
+def known_issues(readme):
+    # Names in backquotes under the "Known issues" heading
+    if not readme.exists():
+        return set()
+    names, level = set(), 0
+    for line in readme.read_text().splitlines():
+        heading = re.match(r"^(#+)\s+(.*)", line)
+        if heading:
+            if level and len(heading.group(1)) <= level:
+                break
+            if heading.group(2).strip().lower() == "known issues":
+                level = len(heading.group(1))
+            continue
+        if level:
+            names.update(re.findall(r"`([^`\s]+)`", line))
+    return names
+
+
+def collect(root):
+    tests, problems = [], []
+    for unit in sorted((root / "dv/unit").glob("*/")):
+        tests.append({
+            "name": f"tb_{unit.name}",
+            "filelist": f"dv/unit/{unit.name}/{unit.name}.f",
+            "top": f"tb_{unit.name}",
+            "params": "",
+            "seed": "1",
+            "plusargs": "+seed=1",
+        })
+    listing = root / "dv/tests/tests.list"
+    if not listing.exists():
+        problems.append("dv/tests/tests.list is missing")
+        return tests, problems
+    for number, line in enumerate(listing.read_text().splitlines(), 1):
+        words = line.split("#", 1)[0].split()
+        if not words:
+            continue
+        if len(words) < 3 or words[1] not in BUILDS or not words[2].isdigit():
+            problems.append(f"tests.list line {number} not understood: {line.strip()}")
+            continue
+        name, build, seed = words[:3]
+        tests.append({
+            "name": f"{name}/{build}",
+            "filelist": "dv/tb/tb.f",
+            "top": "tb_top",
+            "params": f"-GINCLUSIVE={BUILDS[build]}",
+            "seed": seed,
+            "plusargs": " ".join([f"+test={name}", f"+seed={seed}"] + words[3:]),
+        })
+    return tests, problems
+
+
+def command(kind, test, objdir):
+    plusargs = test["plusargs"].split()
+    random_init = ""
+    # A Verilator random-reset plusarg stands for a random initial state in any simulator
+    if "+verilator+rand+reset+2" in plusargs:
+        plusargs.remove("+verilator+rand+reset+2")
+        random_init = template("SIM_RANDOM_INIT")
+    text = template(kind).format(
+        filelist=test["filelist"], top=test["top"], params=test["params"],
+        seed=test["seed"], objdir=objdir, plusargs=" ".join(plusargs))
+    return f"{text} {random_init.format(seed=test['seed'])}".strip()
+
+
+def shell(cmd, cwd, log, timeout):
+    # Own process group, so a time-out ends the simulator with its children.
+    # A run that floods its log is stopped too, to keep the disk from filling.
+    with open(log, "ab") as out:
+        out.write(f"$ {cmd}\n".encode())
+        proc = subprocess.Popen(cmd, shell=True, cwd=cwd, stdout=subprocess.PIPE,
+                                stderr=subprocess.STDOUT, start_new_session=True)
+        flooded = threading.Event()
+
+        def copy():
+            written = 0
+            for chunk in iter(lambda: proc.stdout.read1(1 << 16), b""):
+                if written < LOG_LIMIT:
+                    out.write(chunk)
+                    written += len(chunk)
+                elif not flooded.is_set():
+                    flooded.set()
+                    os.killpg(proc.pid, signal.SIGKILL)
+
+        reader = threading.Thread(target=copy)
+        reader.start()
+        try:
+            status = proc.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(proc.pid, signal.SIGKILL)
+            proc.wait()
+            status = None
+        reader.join()
+        if status is None:
+            out.write(f"\nrun_tests: wall-clock time-out after {timeout} s\n".encode())
+        if flooded.is_set():
+            out.write(f"\nrun_tests: stopped, log over {LOG_LIMIT >> 20} MiB\n".encode())
+            status = status or 1
+        return status
+
+
+def build(key, test, root, logdir, timeout):
+    log = logdir / f"build_{key}.log"
+    log.unlink(missing_ok=True)
+    if not (root / test["filelist"]).exists():
+        log.write_text(f"run_tests: {test['filelist']} is missing\n")
+        return False
+    cmd = command("SIM_BUILD", test, logdir / "obj" / key)
+    return shell(cmd, root, log, timeout) == 0
+
+
+def run(test, key, root, logdir, timeout):
+    log = logdir / (test["name"].replace("/", "_") + ".log")
+    log.unlink(missing_ok=True)
+    start = time.monotonic()
+    status = shell(command("SIM_RUN", test, logdir / "obj" / key), root, log, timeout)
+    seconds = time.monotonic() - start
+    if status is None:
+        return "timeout", seconds, log
+    passed = log.read_text(errors="replace").splitlines().count("TEST PASSED") == 1
+    return ("pass" if status == 0 and passed else "fail"), seconds, log
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--root", type=Path, default=Path.cwd())
+    parser.add_argument("--build-dir", type=Path, default=Path("build/test"))
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--timeout", type=int, default=600, help="seconds per build or run")
+    parser.add_argument("--only", action="append", help="run only these tests")
+    args = parser.parse_args()
+    root = args.root.resolve()
+    logdir = args.build_dir.resolve()
+    (logdir / "obj").mkdir(parents=True, exist_ok=True)
+
+    tests, problems = collect(root)
+    if args.only:
+        tests = [t for t in tests if t["name"] in args.only or t["name"].split("/")[0] in args.only]
+        problems = []
+    known = known_issues(root / "README.md")
+
+    # One build for each file list, top and parameter set
+    keys = {}
+    for test in tests:
+        key = test["top"] + re.sub(r"\W+", "_", test["params"])
+        keys.setdefault(key, test)
+        test["key"] = key
+    print(f"{len(tests)} tests, {len(keys)} builds, {args.jobs} jobs, logs in {logdir}", flush=True)
+    with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs)) as pool:
+        built = dict(zip(keys, pool.map(
+            lambda k: build(k, keys[k], root, logdir, args.timeout), keys)))
+        runnable = [t for t in tests if built[t["key"]]]
+        results = dict(zip((t["name"] for t in runnable), pool.map(
+            lambda t: run(t, t["key"], root, logdir, args.timeout), runnable)))
+
+    passed = failed = 0
+    known_failures, known_passes, measures = [], [], []
+    for test in tests:
+        name = test["name"]
+        if name in results:
+            outcome, seconds, log = results[name]
+        else:
+            outcome, seconds, log = "build", 0.0, logdir / f"build_{test['key']}.log"
+        is_known = name in known or name.split("/")[0] in known
+        if log.exists():
+            measures += [f"{name:32} {line.partition(' ')[2]}" for line in
+                         log.read_text(errors="replace").splitlines() if line.startswith("MEASURE ")]
+        if outcome == "pass":
+            passed += 1
+            if is_known:
+                known_passes.append(name)
+            print(f"PASS   {name:32} {seconds:7.1f} s")
+        elif is_known:
+            known_failures.append(name)
+            print(f"KNOWN  {name:32} {outcome}, see {log}")
+        else:
+            failed += 1
+            print(f"FAIL   {name:32} {outcome}, see {log}")
+    for problem in problems:
+        failed += 1
+        print(f"FAIL   {problem}")
+    if not tests and not problems:
+        failed += 1
+        print("FAIL   no tests found")
+
+    for line in measures:
+        print(f"MEASURE {line}")
+    for name in known_passes:
+        print(f"{name} passes but is listed under Known issues: remove it from the list")
+    print(f"{len(known_failures)} known issues failed as expected"
+          + (": " + ", ".join(known_failures) if known_failures else ""))
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
