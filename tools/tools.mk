@@ -1,0 +1,27 @@
+# Simulator, synthesis, router and equivalence commands
+
+# Simulation
+# dv/run_tests.py fills in {filelist} {top} {params} {seed} {plusargs} {objdir}.
+# The simulator compiles and runs in one call, so its build step only checks
+# that the test compiles. The random initial state covers the whole design.
+SIM_BUILD := poppy sim --lint-only -f {filelist} --top {top} {params}
+SIM_RUN := poppy sim --threads 1 --stop-after-errors 20 -f {filelist} --top {top} {params} --seed {seed} {plusargs}
+SIM_RANDOM_INIT := --two-state=random:{seed} --two-state-module hyl_llc_top
+
+# Elaboration check of one build
+# $(1) top, $(2) file list, $(3) INCLUSIVE value, $(4) macro stubs, $(5) macro names
+ELAB_CHECK = gatesyn lint --top $(1) --rules chip --no-latches -GINCLUSIVE=$(3) \
+	--ours $(4) $(addprefix --blackbox ,$(5)) -f $(2)
+
+# Synthesis at the slow corner
+# $(1) top, $(2) file list, $(3) INCLUSIVE value, $(4) SDC, $(5) output folder
+ASAP7_LIB := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYNTH_CELL_LIBS := $(addprefix $(ASAP7_LIB)/asap7sc7p5t_, \
+	AO_RVT_SS_nldm_211120.lib.gz \
+	INVBUF_RVT_SS_nldm_220122.lib.gz \
+	OA_RVT_SS_nldm_211120.lib.gz \
+	SEQ_RVT_SS_nldm_220123.lib \
+	SIMPLE_RVT_SS_nldm_211120.lib.gz)
+SYNTH_THREADS ?= 2
+SYNTH = SYNTH_LIBS="$(SYNTH_CELL_LIBS) $(MACRO_LIBS)" SYNTH_THREADS=$(SYNTH_THREADS) \
+	gatesyn tools/synth.tcl $(1) $(2) $(3) $(4) $(5)
