@@ -90,7 +90,8 @@ behind it is in reset or initializing. After initialization the block returns
 the full upstream credit of every channel one credit per cycle.
 
 Downstream credit counters start at zero after reset. A core returns its
-downstream credits after its own reset. A reset that arrives in mid-traffic
+downstream credits after its own reset, at most 63 on each channel, because
+the block counts them in six bits. A reset that arrives in mid-traffic
 drops every transaction in flight. The cores must be reset with the block, and
 the memory and I/O sides must treat the reset as the end of every outstanding
 AXI transaction.
@@ -751,7 +752,9 @@ reads them.
 =================  =====  ===========================================================
 Signal             Width  Meaning
 =================  =====  ===========================================================
-commit_valid       1      One pulse per transaction, at the pass that sends its grant
+commit_valid       1      One pulse per transaction, no later than the cycle in which
+                          the first flit of its grant (data, Comp or WbAck) leaves the
+                          slice
 commit_entry       6      Tracker entry 0 to 31, or 32 + n for core n's writeback slot
 commit_line        42     Line address
 commit_txn         4      0 ReadShared, 1 ReadUnique, 2 Upgrade, 4 IoRead,
