@@ -586,6 +586,28 @@ pass is between S1 and W, the pass sees the wake event for set 0x100 and B
 goes straight back to ``READY``. A request D to set 0x100 that arrives while
 B and C wait parks behind them even if a way is free at that moment.
 
+Rules checked by the pipeline model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The pipeline model (see the model description) checks these rules, and the
+RTL must keep them:
+
+- No pass is arbitrated while a pass on the same set is in SRAM1, SRAM2 or
+  decide, or while a pass on the same tag bank is in decide.
+- A new-request pass reserves its data bank for the 4th and 5th cycles after
+  arbitration, and a completion or snoop-result pass for the 5th and 6th. The
+  reservation is made at arbitration.
+- The candidate mask is registered at arbitration, and a pass in flight uses
+  the class mask it saw then.
+- The line-list append is written in the decide cycle of the compare. An
+  entry that retires in that cycle is not matched.
+- A park takes effect at the write stage. Retirements, memory-read returns,
+  mask writes and grants are matched against passes from SRAM1 to write.
+- Ways of a set, the set's filter way and memory read slots are granted in
+  age order. A request parks behind an older parked or woken waiter whose
+  allowed ways overlap its candidates, and a grant to a waiter wakes the
+  entries parked behind it.
+
 Errors
 ~~~~~~
 

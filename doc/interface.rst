@@ -279,7 +279,11 @@ SnpOnce    E, F, S  no    0      unchanged
 any        I        no    0      I
 =========  =======  ====  =====  =========
 
-A line in the writeback buffer answers as rule 3 says, whatever the snoop.
+A line in the writeback buffer answers SnpShared, SnpUnique and SnpInv as
+rule 3 says. A SnpOnce that finds the line in the writeback buffer returns the
+data with the dirty flag and final state unchanged. A SnpOnce response never
+changes presence, whatever final state it reports, so the owner's WriteBack
+that follows is still accepted as the owner's.
 
 Home behaviour
 --------------
@@ -296,7 +300,9 @@ lines are dropped silently, but it never under-states them. The LLC keeps its
 own valid and dirty bits for its copy of the data.
 
 Before deciding, the home removes the requester's own bit from the presence,
-because an L2 never requests a line it still holds.
+because an L2 never requests a line it still holds. The exception is an
+Upgrade. An Upgrade pins the line, so its requester's bit is set exactly when
+the requester still holds the line.
 
 Transaction table
 ~~~~~~~~~~~~~~~~~
@@ -394,10 +400,21 @@ writeback buffer, so a request for the victim line waits. The requester's own
 memory read goes ahead in parallel. The fill always writes the victim way:
 with the new line, or as invalid when the memory read failed.
 
-In the non-inclusive build, dirty data returned for a filter victim whose
-line is also in the LLC is written into that LLC way, which stays locked
-against replacement until the data is placed. Otherwise the dirty data is
-written to memory.
+Dirty data returned to the back-invalidation of an inclusive LLC victim goes
+to memory through the reserved writeback buffer entry, never into the victim's
+own way.
+
+In the non-inclusive build the home looks the filter victim's line up in the
+LLC before it sends SnpInv. If the line is present and no entry holds its way,
+that way is locked until the victim's dirty data has been written into it. If
+a fill already holds the way, the requester's own fill included, the dirty
+data goes to memory through the reserved writeback buffer entry, and the fill
+replaces the LLC copy. When the line is not in the LLC, the dirty data goes to
+memory.
+
+Dirty data returned to the SnpInv of an I/O write is written into the LLC if
+the line is present there, and otherwise to memory, before the home answers
+with IoReady or the current line. An IoCancel therefore loses nothing.
 
 Errors
 ~~~~~~
@@ -440,6 +457,10 @@ Snoop and the core's own request for one line      The snoop belongs to a transa
 Request for a line that is a locked victim         Waits until the back-invalidation and fill finish.
 A set whose candidate ways are all locked          The request waits and is served in age order with other
                                                    waiters for the set. A class mask write wakes it.
+I/O read of a line held by an exclusive owner      The read is ordered at the owner's SnpOnce answer. A
+                                                   store the owner makes after answering comes later in
+                                                   coherence order. Without an exclusive owner, the read
+                                                   is ordered at its pass.
 Memory read of a line that has a write pending     The read is issued after the write's response.
 Two writes of one line to memory                   The second is issued after the first's response.
 =================================================  =========================================================
@@ -451,7 +472,10 @@ Let Tm be the longest memory response time and Tc the longest time a core
 takes to answer a snoop, return a credit or send CompAck. Every tracker entry
 and writeback slot retires within 40 x (2 x Tm + 2 x Tc + 64) cycles of its
 arrival at the slice. The 40 is the number of entries and writeback slots
-that can be ahead of it on its line or its set. The testbench's cycle
+that can be ahead of it on its line or its set. Ways of a set, filter ways,
+memory read slots and writeback buffer entries are granted to waiters in age
+order, and a request parks behind an older waiter whose allowed ways overlap
+its own, so no waiter is overtaken by a younger entry. The testbench's cycle
 watchdog enforces this bound.
 
 Memory ports

@@ -1,0 +1,168 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it.
+They worked concrete cases through it and reported faults they could show.
+The first twelve rows come from that review and the last five from a second
+one. A test named here is a ``make test`` case. "Planned" means the test is
+not written yet, and the row is not covered by a test until it is. Model runs
+are ``make model`` runs, and the superseded rule that each one replays is
+listed in the models document.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 10 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A holds X in M with a WriteBack in flight. B's ReadShared snoops A,
+       which answers from its writeback buffer without a dirty flag. B gets F,
+       the WriteBack is dropped as stale, and B's silent eviction loses the
+       data.
+     - data corruption
+     - Snoop data carries a dirty flag. Dirty SnpShared data is written into
+       the LLC (to memory in the non-inclusive build on an LLC miss).
+       ReadUnique grants M exactly when the data came dirty.
+     - ``t_wb_cross_snoop``, message model (``OLD_WB_BUFFER_CLEAN``, both
+       builds), case ``model_wb_buffer_dirty_flag`` (planned)
+   * - 2
+     - An I/O read snoops an M owner with SnpOnce. The response can only say
+       I or S, so presence loses the owner and its later WriteBack is dropped,
+       or another core is granted E beside the M copy.
+     - data corruption
+     - The SnpOnce response says "unchanged" and never changes presence, also
+       when it comes from a writeback buffer.
+     - ``t_ioread_owner_m`` (planned), message model
+       (``OLD_SNPONCE_CHANGES_PRESENCE``, ``OLD_SNPONCE_BUFFER_ANSWERS_I``),
+       cases ``model_snponce_owner_presence`` and
+       ``model_snponce_writeback_buffer`` (planned)
+   * - 3
+     - Both I/O ways are taken by younger acquired writes of one ID that wait
+       to commit behind an older write, which waits for an I/O way (or behind
+       a core miss that does).
+     - deadlock
+     - Writes with one ID are acquired one at a time, and each commits as soon
+       as its IoReady arrives. A zero I/O mask is refused.
+     - Random I/O writes with one and many IDs on one set (planned), pipeline
+       model (``OLD_IO_COMMIT_IN_ORDER``), case ``model_io_commit_order``
+       (planned)
+   * - 4
+     - Non-inclusive build, one-way class mask. A miss holds the only way for
+       its fill and back-invalidates a filter victim held M, whose dirty data
+       needs an LLC way.
+     - deadlock
+     - Snoop data goes into the LLC only when the line is present, otherwise
+       to memory through a writeback buffer entry reserved before the snoop.
+       Only core WriteBacks allocate.
+     - ``t_one_way_mask``, message model (non-inclusive run)
+   * - 5
+     - A pass decides to park while the way holder retires or a class mask
+       is written. The wake finds no parked entry and the entry sleeps forever.
+     - hang
+     - Wake events are matched against the passes in flight, and a pass whose
+       park reason fired during its flight returns to arbitration.
+     - ``t_wake_race`` (planned), ``t_one_way_mask``, pipeline model
+       (``OLD_NO_WAKE_MATCH_IN_FLIGHT``), case ``model_wake_in_flight``
+       (planned)
+   * - 6
+     - A miss back-invalidates victim V, whose dirty data goes to memory. The
+       miss's memory read fails, nothing is filled, and V's stale LLC copy is
+       served to the next reader.
+     - data corruption
+     - The fill always writes the victim way, with the new line or as invalid.
+     - ``t_victim_read_error`` (planned), message model
+       (``OLD_VICTIM_KEPT_ON_READ_ERROR``), case
+       ``model_victim_fill_read_error`` (planned)
+   * - 7
+     - Two hits on one data bank arbitrated in consecutive cycles collide in
+       the second row's cycle.
+     - data corruption
+     - A pass that uses the data array holds its bank for two cycles.
+     - ``t_bank_collision`` (planned), bound assertion, pipeline model (data
+       bank assertion)
+   * - 8
+     - The hit path missed the write stage and the wait for beat 1, giving 17
+       or 18 cycles.
+     - target miss risk
+     - The data read leaves from decide, a new request is arbitrated in the
+       cycle it is written, and the match is requested once beat 0 is written.
+     - ``t_hit_latency``
+   * - 9
+     - A store stream with dirty victims. Writeback entries held until the
+       write response allow 0.074 writes per cycle against 0.2125 needed.
+     - target miss
+     - An entry is freed when its write data is accepted, and the address
+       waits in a 24-entry pending-write list.
+     - ``t_stream_dirty``
+   * - 10
+     - A core re-reads a line it dropped silently from E. Presence still names
+       it, and the home snoops the requester.
+     - target miss
+     - The requester's own bit is removed from presence before the decision
+       (except for Upgrade).
+     - ``t_stale_own_bit``, ``t_uniform_hits``
+   * - 11
+     - Locked-way mask, victim choice and the victim entry mux after the SRAM
+       come to about 24 gate levels, over 2.5 ns.
+     - timing
+     - The mask is registered early, the victim is picked in decide from
+       registered bits, and the victim entry is read again in the write slot.
+     - Slice timing at 2.5 ns in ``make synth``
+   * - 12
+     - CompAck shares a per-source FIFO with evictions, and with noisy clean
+       evictions the uniform-hit test falls to about 62% of port bandwidth.
+     - target miss
+     - CompAck travels in the snoop-response class.
+     - ``t_compack_class``, ``t_uniform_hits``
+   * - 13
+     - Non-inclusive build. A holds X in M over an old clean LLC copy. A miss
+       to Y takes X's LLC way and X's filter entry. SnpInv returns dirty X,
+       which is written into the LLC way, and the fill of Y overwrites it.
+     - data corruption
+     - A filter victim locks its line's LLC way until the dirty data is
+       placed. If a fill (also its own) already holds that way, the data goes
+       to memory and the way is left to the fill.
+     - Message model (``OLD_SNOOP_DATA_INTO_REPLACED_WAY``), case
+       ``model_filter_victim_replaced_way`` (planned)
+   * - 14
+     - Both cores' read-data buffers are full and each needs to evict before
+       installing. The WriteBacks wait behind active ReadUniques whose data
+       cannot be delivered without credits.
+     - deadlock
+     - An L2 sends a request only after reserving space for the whole reply,
+       and accepts read data, responses and snoops without waiting for an
+       eviction.
+     - ``t_random_private``, ``t_random_shared`` with the L2 models obeying
+       the rule. The message model has one line and no credits, so it does not
+       cover this case.
+   * - 15
+     - A partial I/O write whose line read fails merges into error data and
+       commits it as good.
+     - data corruption
+     - The current line carries ``err``. The bridge sends IoCancel and answers
+       SLVERR, and the slice writes nothing and retires the entry on IoCancel.
+     - Message model (``OLD_IOREADY_WITHOUT_ERROR``), case
+       ``model_io_partial_read_error`` (planned)
+   * - 16
+     - One-way class mask. A woken entry loses the freed way to a new request
+       again and again, so it never retires.
+     - hang
+     - Each contended resource (way, filter way, memory read slot) goes to its
+       waiters in age order. A new request that needs a resource with an older
+       parked or woken waiter parks behind it.
+     - ``t_one_way_mask``, pipeline model (``OLD_NO_AGE_ORDER``, retirement
+       bound), case ``model_memory_slot_age_order`` (planned)
+   * - 17
+     - Clean and flush do not say what happens to dirty data in the cores'
+       L2s, so a flush can leave the newest data in an L2 while memory is
+       reported clean.
+     - data corruption
+     - Maintenance rows in the transaction table: look up LLC and filter,
+       SnpShared to an exclusive owner for clean, SnpInv to every holder for
+       flush, and write the newest data to memory before reporting done.
+     - Directed clean and flush tests with lines held M (planned). Not in the
+       models.
