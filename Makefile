@@ -28,6 +28,7 @@ SYNTH_KEEP ?= hyl_slice
 MUTANT_UNITS ?=
 
 include tools/tools.mk
+include tools/pnr.mk
 
 # Verilator in place of the simulator: make test SIMULATOR=verilator
 ifeq ($(SIMULATOR),verilator)
@@ -90,8 +91,36 @@ $(addprefix synth-,$(BUILDS)): synth-%: $(FILELIST) $(SDC)
 		END{for (m in flops) printf "%s: %d flops in %s\n", "$*", flops[m], m}' \
 		$(BUILD_DIR)/synth/$*/cells.txt | sort -t: -k2 -n
 
-pnr:
-	@echo "pnr: not set up yet (no layout configuration in syn/)"; exit 1
+# One slice at reduced capacity (tools/pnr.mk), placed, routed, timed at both
+# corners and proved equal to its RTL. Every figure is written before any is
+# judged, and one that is missing fails.
+PNR_FIGURES := WC_setup_wns WC_hold_wns BC_setup_wns BC_hold_wns \
+	WC_setup_tns WC_hold_tns BC_setup_tns BC_hold_tns unrouted_nets drc_violations equivalence_faults \
+	synthesized_reset_faults routed_reset_faults
+
+pnr: $(FILELIST) $(PNR_CONFIG) $(PNR_SDC) syn/pnr_signoff.tcl
+	rm -rf $(PNR_DIR) && mkdir -p $(PNR_DIR) && date +%s > $(PNR_ROOT)/started
+	$(PNR_SYNTH)
+	$(PNR_FLOW) finish
+	$(PNR_SIGNOFF)
+	rm -rf $(PNR_EQ_DIR) && mkdir -p $(PNR_EQ_DIR)/in
+	cp $(PNR_RESULTS)/6_final.v $(PNR_EQ_DIR)/in/net.v
+	cp -r $(PNR_SYNTH_DIR)/stages $(PNR_EQ_DIR)/in/stages
+	$(PNR_EQ_JOB)
+	$(PNR_REF)
+	status=0; $(PNR_EQCHECK) || status=$$?; echo "equivalence_faults $$status" >> $(PNR_ROOT)/signoff.txt
+	status=0; $(call PNR_GATE_SIM,$(PNR_NETLIST)) || status=$$?; \
+		echo "synthesized_reset_faults $$status" >> $(PNR_ROOT)/signoff.txt
+	status=0; $(call PNR_GATE_SIM,$(PNR_RESULTS)/6_final.v) || status=$$?; \
+		echo "routed_reset_faults $$status" >> $(PNR_ROOT)/signoff.txt
+	echo "run_time_s $$(( $$(date +%s) - $$(cat $(PNR_ROOT)/started) ))" >> $(PNR_ROOT)/signoff.txt
+	@cat $(PNR_ROOT)/signoff.txt
+	@awk -v figures="$(PNR_FIGURES)" '{value[$$1] = $$2} \
+		END {failed = 0; count = split(figures, names, " "); \
+		for (i = 1; i <= count; i++) { \
+			if (!(names[i] in value)) {print "pnr: no figure for " names[i]; failed = 1} \
+			else if (value[names[i]] + 0 != 0) {print "pnr: " names[i] " is " value[names[i]]; failed = 1} } \
+		exit failed}' $(PNR_ROOT)/signoff.txt
 
 mutants: dv/mutants/mutants.tsv
 	python3 dv/mutants/run.py --table $< --units "$(MUTANT_UNITS)" \
