@@ -794,6 +794,12 @@ retire_valid       1      An entry or writeback slot is freed
 retire_entry       6      Which one
 =================  =====  ===========================================================
 
+At most one allocation and one retirement are reported per cycle. A
+writeback slot taken in the same cycle as a tracker entry is reported up to
+two cycles later, before its first pass. A writeback slot's retirement is
+reported at most two cycles after its commit, and the slot stays busy until
+then.
+
 ``hyl_llc_top.g_slice[s].u_slice.u_data_array.tb_flip(bank, row, bit)`` flips
 one stored bit of the data array in simulation. Row is {set[9:2], way, beat}
 of bank set[1:0], and bits 256 to 287 are the check bits.

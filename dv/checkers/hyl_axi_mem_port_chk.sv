@@ -68,21 +68,21 @@ module hyl_axi_mem_port_chk (
   // Master channels hold until taken
   a_ar_stable :
   assert property (@(posedge clk) disable iff (rst)
-      m_mem_arvalid && !m_mem_arready |=> m_mem_arvalid && $stable(
+      !rst && m_mem_arvalid && !m_mem_arready |=> m_mem_arvalid && $stable(
       {m_mem_arid, m_mem_araddr, m_mem_arlen, m_mem_arsize, m_mem_arburst, m_mem_arcache, m_mem_arprot}
   ))
   else $error("hyl_axi_mem_port: AR changed before it was taken");
 
   a_aw_stable :
   assert property (@(posedge clk) disable iff (rst)
-      m_mem_awvalid && !m_mem_awready |=> m_mem_awvalid && $stable(
+      !rst && m_mem_awvalid && !m_mem_awready |=> m_mem_awvalid && $stable(
       {m_mem_awid, m_mem_awaddr, m_mem_awlen, m_mem_awsize, m_mem_awburst, m_mem_awcache, m_mem_awprot}
   ))
   else $error("hyl_axi_mem_port: AW changed before it was taken");
 
   a_w_stable :
   assert property (@(posedge clk) disable iff (rst)
-      m_mem_wvalid && !m_mem_wready |=> m_mem_wvalid && $stable(
+      !rst && m_mem_wvalid && !m_mem_wready |=> m_mem_wvalid && $stable(
       {m_mem_wdata, m_mem_wstrb, m_mem_wlast}
   ))
   else $error("hyl_axi_mem_port: W changed before it was taken");
@@ -90,14 +90,14 @@ module hyl_axi_mem_port_chk (
   // The memory's side, checked so a bad model shows up as such
   a_r_stable :
   assert property (@(posedge clk) disable iff (rst)
-      m_mem_rvalid && !m_mem_rready |=> m_mem_rvalid && $stable(
+      !rst && m_mem_rvalid && !m_mem_rready |=> m_mem_rvalid && $stable(
       {m_mem_rid, m_mem_rdata, m_mem_rresp, m_mem_rlast}
   ))
   else $error("hyl_axi_mem_port: the memory changed R before it was taken");
 
   a_b_stable :
   assert property (@(posedge clk) disable iff (rst)
-      m_mem_bvalid && !m_mem_bready |=> m_mem_bvalid && $stable(
+      !rst && m_mem_bvalid && !m_mem_bready |=> m_mem_bvalid && $stable(
       {m_mem_bid, m_mem_bresp}
   ))
   else $error("hyl_axi_mem_port: the memory changed B before it was taken");
@@ -145,7 +145,7 @@ module hyl_axi_mem_port_chk (
     for (g = 0; g < SLICES; g = g + 1) begin : g_slice
       a_slice_rd_stable :
       assert property (@(posedge clk) disable iff (rst)
-          s_slice_rd_valid[g] && !s_slice_rd_ready[g] |=> s_slice_rd_valid[g] && $stable(
+          !rst && s_slice_rd_valid[g] && !s_slice_rd_ready[g] |=> s_slice_rd_valid[g] && $stable(
           {s_slice_rd_id[g*`HYL_ENTRY_W+:`HYL_ENTRY_W], s_slice_rd_line[g*`HYL_LINE_W+:`HYL_LINE_W]}
       ))
       else $error("hyl_axi_mem_port: slice %0d read changed before it was taken", g);

@@ -171,14 +171,14 @@ module hyl_mem_handler_chk (
   // Handshakes
   a_rd_out_stable :
   assert property (@(posedge clk) disable iff (rst)
-      m_mem_rd_valid && !m_mem_rd_ready |=> m_mem_rd_valid && $stable(
+      !rst && m_mem_rd_valid && !m_mem_rd_ready |=> m_mem_rd_valid && $stable(
       {m_mem_rd_id, m_mem_rd_line}
   ))
   else $error("hyl_mem_handler: memory read changed before it was taken");
 
   a_buf_rd_stable :
   assert property (@(posedge clk) disable iff (rst)
-      buf_rd_valid && !buf_rd_ready |=> buf_rd_valid && $stable(
+      !rst && buf_rd_valid && !buf_rd_ready |=> buf_rd_valid && $stable(
       buf_rd_slot
   ))
   else $error("hyl_mem_handler: buffer read changed before it was taken");

@@ -18,6 +18,18 @@ module hyl_tracker_chk #(
     input logic                                s_req_ready,
     input logic                                alloc_valid,
     input logic [                         5:0] alloc_entry,
+    input logic                                req_alloc,
+    input logic [            `HYL_ENTRY_W-1:0] free_index,
+    input logic                                ursp_alloc,
+    input logic [                         5:0] ursp_slot,
+    input logic [          `HYL_NUM_CORES-1:0] alloc_late_reg,
+    input logic [          `HYL_NUM_CORES-1:0] free_late_reg,
+    input logic [                 NUM_ALL-1:0] req_want,
+    input logic                                pool_take,
+    input logic                                direct_take,
+    input logic [                         1:0] pool_count_reg,
+    input logic                                wb_waiters,
+    input logic                                w_wb_drop,
     input logic                                retire_valid,
     input logic [                         5:0] retire_entry,
     input logic                                snp_resp_take,
@@ -89,8 +101,40 @@ module hyl_tracker_chk #(
   else $error("hyl_tracker: request ready with every entry taken");
 
   a_alloc_free :
-  assert property (@(posedge clk) disable iff (rst) alloc_valid |-> !e_valid[alloc_entry])
-  else $error("hyl_tracker: entry %0d allocated while in use", alloc_entry);
+  assert property (@(posedge clk) disable iff (rst)
+      !(req_alloc && e_valid[{1'b0, free_index}]) && !(ursp_alloc && e_valid[ursp_slot]))
+  else $error("hyl_tracker: an entry or slot allocated while in use");
+
+  a_alloc_report :
+  assert property (@(posedge clk) disable iff (rst)
+      alloc_valid && !(req_alloc && (alloc_entry == {1'b0, free_index})) &&
+      !(ursp_alloc && (alloc_entry == ursp_slot)) |-> alloc_entry[5] && alloc_late_reg[alloc_entry[2:0]])
+  else $error("hyl_tracker: allocation reported for slot %0d that was not taken", alloc_entry);
+
+  // Writeback buffer entries held ahead of need go to waiters in age order
+  a_pool_one_take :
+  assert property (@(posedge clk) disable iff (rst) !(pool_take && direct_take))
+  else $error("hyl_tracker: two writeback buffer entries taken in one cycle");
+
+  a_pool_not_empty :
+  assert property (@(posedge clk) disable iff (rst)
+      (pool_take || direct_take) |-> (pool_count_reg != 2'd0))
+  else $error("hyl_tracker: writeback buffer entry taken from an empty pool");
+
+  a_pool_age_order :
+  assert property (@(posedge clk) disable iff (rst) pool_take |-> !wb_waiters)
+  else $error("hyl_tracker: a pass took a writeback buffer entry ahead of a waiter");
+
+  a_drop_not_taken :
+  assert property (@(posedge clk) disable iff (rst) w_wb_drop |-> !pool_take)
+  else $error("hyl_tracker: a pass gave back one writeback buffer entry and took another");
+
+  // A slot taken beside a request asks for no pass before its report
+
+  a_no_pass_before_report :
+  assert property (@(posedge clk) disable iff (rst)
+      (req_want[NUM_ALL-1:NUM_ENT] & alloc_late_reg) == '0)
+  else $error("hyl_tracker: a slot asked for a pass before its allocation was reported");
 
   a_entry_count :
   assert property (@(posedge clk) disable iff (rst) $countones(e_valid[NUM_ENT-1:0]) <= NUM_ENT)
@@ -148,6 +192,18 @@ bind hyl_tracker hyl_tracker_chk u_hyl_tracker_chk (
     .s_req_ready    (s_req_ready),
     .alloc_valid    (alloc_valid),
     .alloc_entry    (alloc_entry),
+    .req_alloc      (req_alloc),
+    .free_index     (free_index),
+    .ursp_alloc     (ursp_alloc),
+    .ursp_slot      (ursp_slot),
+    .alloc_late_reg (alloc_late_reg),
+    .free_late_reg  (free_late_reg),
+    .req_want       (req_want),
+    .pool_take      (pool_take),
+    .direct_take    (direct_take),
+    .pool_count_reg (pool_count_reg),
+    .wb_waiters     (wb_waiters),
+    .w_wb_drop      (w_wb_drop),
     .retire_valid   (retire_valid),
     .retire_entry   (retire_entry),
     .snp_resp_take  (snp_resp_take),

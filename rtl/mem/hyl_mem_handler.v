@@ -93,8 +93,6 @@ module hyl_mem_handler (
   // Write offer stage
   reg wr_stage_valid_reg;
   reg wr_stage_valid_next;
-  reg [PEND_W-1:0] wr_stage_pend_reg;
-  reg [PEND_W-1:0] wr_stage_pend_next;
 
   // Read stage and completion
   reg rd_out_valid_reg;
@@ -126,41 +124,56 @@ module hyl_mem_handler (
   assign wb_alloc_ready = |wb_free;
   assign wb_alloc_index = wb_first_free;
 
-  // Send order
-  wire                 order_valid;
-  wire [`HYL_WB_W-1:0] order_head;
-  wire                 order_in_ready;
-  wire [          3:0] order_count;
-  wire                 wr_accept;
+  // Send order, with the entry after the head visible for the next read
+  reg [`HYL_WB_W-1:0] order_reg[0:WB_ENTRIES-1];
+  reg [`HYL_WB_W-1:0] order_head_ptr_reg;
+  reg [`HYL_WB_W-1:0] order_tail_ptr_reg;
+  reg [`HYL_WB_W:0] order_count_reg;
+  wire wr_accept;
 
-  hyl_fifo #(
-      .DEPTH(WB_ENTRIES),
-      .WIDTH(`HYL_WB_W)
-  ) u_send_order (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(wb_send_valid),
-      .s_ready(order_in_ready),
-      .s_data (wb_send_index),
-      .m_valid(order_valid),
-      .m_ready(wr_accept),
-      .m_data (order_head),
-      .count  (order_count)
-  );
+  wire order_valid = order_count_reg != {(`HYL_WB_W + 1) {1'b0}};
+  wire order_has_next = order_count_reg > {{`HYL_WB_W{1'b0}}, 1'b1};
+  wire [`HYL_WB_W-1:0] order_head = order_reg[order_head_ptr_reg];
+  wire [`HYL_WB_W-1:0] order_next = order_reg[order_head_ptr_reg+1'b1];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      order_head_ptr_reg <= {`HYL_WB_W{1'b0}};
+      order_tail_ptr_reg <= {`HYL_WB_W{1'b0}};
+      order_count_reg    <= {(`HYL_WB_W + 1) {1'b0}};
+    end else begin
+      order_head_ptr_reg <= order_head_ptr_reg + {{(`HYL_WB_W - 1) {1'b0}}, wr_accept};
+      order_tail_ptr_reg <= order_tail_ptr_reg + {{(`HYL_WB_W - 1) {1'b0}}, wb_send_valid};
+      order_count_reg    <= order_count_reg + {{`HYL_WB_W{1'b0}}, wb_send_valid} -
+          {{`HYL_WB_W{1'b0}}, wr_accept};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (wb_send_valid) begin
+      order_reg[order_tail_ptr_reg] <= wb_send_index;
+    end
+  end
 
   wire [`HYL_LINE_W-1:0] head_line = wb_line_reg[order_head];
   wire [PART_W-1:0] head_part = head_line[PART_W-1:0];
+  wire [PART_W-1:0] next_part = wb_line_reg[order_next][PART_W-1:0];
 
-  // Free pending index and same-line check for the head
+  // Free pending index and same-line checks
   reg [PEND_W-1:0] pend_first_free;
+  reg [PEND_W:0] pend_count;
   reg [PEND_ENTRIES-1:0] head_pend_match;
+  reg [PEND_ENTRIES-1:0] next_pend_match;
   reg [PEND_ENTRIES-1:0] rd_pend_match;
 
   always @(*) begin
     pend_first_free = {PEND_W{1'b0}};
+    pend_count = {(PEND_W + 1) {1'b0}};
     for (i = PEND_ENTRIES - 1; i >= 0; i = i - 1) begin
       head_pend_match[i] = pend_valid_reg[i] && (pend_part_reg[i] == head_part);
-      rd_pend_match[i]   = pend_valid_reg[i] && (pend_part_reg[i] == rd_line[PART_W-1:0]);
+      next_pend_match[i] = pend_valid_reg[i] && (pend_part_reg[i] == next_part);
+      rd_pend_match[i] = pend_valid_reg[i] && (pend_part_reg[i] == rd_line[PART_W-1:0]);
+      pend_count = pend_count + {{PEND_W{1'b0}}, pend_valid_reg[i]};
       if (!pend_valid_reg[i]) begin
         pend_first_free = i[PEND_W-1:0];
       end
@@ -172,31 +185,31 @@ module hyl_mem_handler (
   // The head is read from the buffer in every cycle it may go, and offered in
   // the next. Reading again while an offer is pending keeps the offers of the
   // four slices from falling into step, which would halve the port's write
-  // rate. A refused buffer read is repeated for the same slot, and data that no
-  // longer belongs to the head (or arrives as its previous copy is taken) is
-  // dropped.
-  wire wr_issue = order_valid && !pend_full && !(|head_pend_match);
+  // rate. In the cycle the port takes an offer, the entry after the head is
+  // read instead, so the writes of one slice can leave back to back. A refused
+  // buffer read is repeated for the same slot. The pending index is the first
+  // free one in the cycle the port takes the offer.
+  wire head_issue = order_valid && !pend_full && !(|head_pend_match);
+  wire next_issue = order_has_next && (pend_count < PEND_ENTRIES - 1) &&
+      !(|next_pend_match) && (next_part != head_part);
 
   reg buf_rd_hold_reg;
   reg [`HYL_WB_W-1:0] buf_rd_hold_index_reg;
-  wire [`HYL_WB_W-1:0] buf_rd_index = buf_rd_hold_reg ? buf_rd_hold_index_reg : order_head;
+  wire [`HYL_WB_W-1:0] buf_rd_index = buf_rd_hold_reg ? buf_rd_hold_index_reg :
+      wr_accept ? order_next : order_head;
   wire buf_rd_take = buf_rd_valid && buf_rd_ready;
 
-  assign buf_rd_valid = wr_issue || buf_rd_hold_reg;
+  assign buf_rd_valid = buf_rd_hold_reg || (wr_accept ? next_issue : head_issue);
   assign buf_rd_slot = `HYL_SLOT_WB_OUT + {{(`HYL_SLOT_W - `HYL_WB_W) {1'b0}}, buf_rd_index};
 
   assign m_mem_wr_valid = wr_stage_valid_reg && buf_rd_data_valid;
-  assign m_mem_wr_id = wr_stage_pend_reg;
+  assign m_mem_wr_id = pend_first_free;
   assign m_mem_wr_line = head_line;
   assign m_mem_wr_data = buf_rd_data;
   assign wr_accept = m_mem_wr_valid && m_mem_wr_ready;
 
   always @(*) begin
-    wr_stage_valid_next = buf_rd_take && wr_issue && (buf_rd_index == order_head) && !wr_accept;
-    wr_stage_pend_next  = wr_stage_pend_reg;
-    if (buf_rd_take) begin
-      wr_stage_pend_next = pend_first_free;
-    end
+    wr_stage_valid_next = buf_rd_take;
   end
 
   // Writeback entry state
@@ -225,7 +238,7 @@ module hyl_mem_handler (
       pend_valid_next[s_mem_wresp_id] = 1'b0;
     end
     if (wr_accept) begin
-      pend_valid_next[wr_stage_pend_reg] = 1'b1;
+      pend_valid_next[pend_first_free] = 1'b1;
     end
   end
 
@@ -312,7 +325,6 @@ module hyl_mem_handler (
 
   // Addresses and identifiers
   always @(posedge clk) begin
-    wr_stage_pend_reg <= wr_stage_pend_next;
     buf_rd_hold_index_reg <= buf_rd_index;
     rd_done_entry_reg <= s_mem_rdata_id;
     rd_done_err_reg <= s_mem_rdata_err;
@@ -324,10 +336,8 @@ module hyl_mem_handler (
       wb_line_reg[wb_send_index] <= wb_send_line;
     end
     if (wr_accept) begin
-      pend_part_reg[wr_stage_pend_reg] <= head_part;
+      pend_part_reg[pend_first_free] <= head_part;
     end
   end
-
-  wire unused_ok = &{1'b0, order_in_ready, order_count};
 
 endmodule

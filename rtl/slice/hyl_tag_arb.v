@@ -1,10 +1,11 @@
 `include "hyl_defs.vh"
 
 // Pass arbitration. One pass enters per cycle, completions first, then
-// writebacks, then requests, round-robin within a class. A requester is skipped
-// while a pass on its set is in flight, while its tag bank is taken by the
-// write stage of the pass now in decide, or while its data bank is reserved in
-// the cycles it would need. A read is commanded from decide (three cycles after
+// writebacks, then requests, round-robin within a class, and requests of the
+// older generation (class 3) before the others. A requester is skipped while a
+// pass on its set is in flight, while its tag bank is taken by the write stage
+// of the pass now in decide, or while its data bank is reserved in the cycles
+// it would need. A read is commanded from decide (three cycles after
 // arbitration) and a write from the write stage (four cycles after), and each
 // holds its bank for the two cycles after its command.
 module hyl_tag_arb #(
@@ -79,14 +80,19 @@ module hyl_tag_arb #(
   endgenerate
 
   // Classes by priority
-  reg [NUM_REQ-1:0] class_req[0:2];
+  reg [NUM_REQ-1:0] class_req  [0:2];
+  reg [NUM_REQ-1:0] senior_req;
   always @(*) begin
     for (req = 0; req < NUM_REQ; req = req + 1) begin
       class_req[0][req] = eligible[req] && (req_class[2*req+:2] == 2'd0);
       class_req[1][req] = eligible[req] && (req_class[2*req+:2] == 2'd1);
       class_req[2][req] = eligible[req] && (req_class[2*req+:2] == 2'd2);
+      senior_req[req]   = eligible[req] && (req_class[2*req+:2] == 2'd3);
     end
   end
+
+  wire senior_any = |senior_req;
+  wire [NUM_REQ-1:0] request_req = senior_any ? senior_req : class_req[2];
 
   wire [NUM_REQ-1:0] class_grant[0:2];
   wire [2:0] class_any;
@@ -95,22 +101,47 @@ module hyl_tag_arb #(
   genvar c;
   generate
     for (c = 0; c < 3; c = c + 1) begin : g_class
-      assign class_any[c] = |class_req[c];
+      wire [NUM_REQ-1:0] rr_req = (c == 2) ? request_req : class_req[c];
+      assign class_any[c] = |rr_req;
       hyl_rr_arb #(
           .N(NUM_REQ)
       ) u_rr (
           .clk    (clk),
           .rst    (rst),
-          .req    (class_req[c]),
+          .req    (rr_req),
           .advance(class_take[c]),
           .grant  (class_grant[c])
       );
     end
   endgenerate
 
+  // A read can be commanded only every other cycle, so a writeback pass lets
+  // an eligible read go first and takes the cycle after it. It yields at most
+  // once before it is granted, which keeps its reserved share.
+  reg [NUM_REQ-1:0] read_req;
+  always @(*) begin
+    for (req = 0; req < NUM_REQ; req = req + 1) begin
+      read_req[req] = request_req[req] &&
+          (req_duse[req*`HYL_DUSE_W+:`HYL_DUSE_W] == `HYL_DUSE_READ);
+    end
+  end
+
+  reg  yielded_reg;
+  wire evict_yield = !yielded_reg && (|read_req);
+
   assign class_take[0] = class_any[0];
-  assign class_take[1] = class_any[1] && !class_any[0];
-  assign class_take[2] = class_any[2] && !class_any[0] && !class_any[1];
+  assign class_take[1] = class_any[1] && !class_any[0] && !evict_yield;
+  assign class_take[2] = class_any[2] && !class_any[0] && !class_take[1];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      yielded_reg <= 1'b0;
+    end else if (class_take[1]) begin
+      yielded_reg <= 1'b0;
+    end else if (class_any[1] && !class_any[0]) begin
+      yielded_reg <= 1'b1;
+    end
+  end
 
   assign grant = class_take[0] ? class_grant[0] : class_take[1] ? class_grant[1] :
       class_take[2] ? class_grant[2] : {NUM_REQ{1'b0}};

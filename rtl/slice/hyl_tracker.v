@@ -1,10 +1,11 @@
 `include "hyl_defs.vh"
 
 // Transaction tracker: 32 request entries and eight writeback slots (one per
-// core). Requests enter a free entry straight from the fabric, and every entry
-// joins its line's ordered list at its first pass. The tracker also owns the
-// memory read queue, the writeback buffer reservations, the victim lines, and
-// the read-data and response senders toward the fabric.
+// core). Requests enter a free entry straight from the fabric and join their
+// line's ordered list on arrival, and evictions join it at their first pass.
+// The tracker also owns the memory read queue, the writeback buffer
+// reservations, the victim lines, and the read-data and response senders
+// toward the fabric.
 module hyl_tracker #(
     parameter SLICE_ID = 0,
     parameter SET_W = `HYL_SET_W
@@ -181,6 +182,7 @@ module hyl_tracker #(
   wire [NUM_ALL-1:0] e_cancel_req;
   wire [`HYL_WB_W-1:0] e_wb_index[0:NUM_ALL-1];
   wire [NUM_ALL-1:0] e_wb_reserved;
+  wire [NUM_ALL-1:0] e_direct_want;
   wire [NUM_ALL-1:0] e_ack_block;
   wire [NUM_ALL-1:0] e_snp_data;
   wire [NUM_ALL-1:0] e_snp_dirty;
@@ -226,7 +228,9 @@ module hyl_tracker #(
     end
   end
 
-  // Evictions take their core's slot; the hook reports one allocation per cycle
+  // Evictions take their core's slot, in the same cycle as a request if need
+  // be. The hook reports one allocation per cycle, so a slot taken beside a
+  // request is reported in a later cycle, and it asks for no pass before that.
   wire [1:0] ursp_op = ursp_body[`HYL_URSP_OP];
   wire ursp_is_evict = (ursp_op == `HYL_URSP_WRITE_BACK) || (ursp_op == `HYL_URSP_EVICT_CLEAN);
   wire [`HYL_CORE_W-1:0] ursp_core = ursp_src[`HYL_CORE_W-1:0];
@@ -235,25 +239,107 @@ module hyl_tracker #(
   assign s_ursp_ready = init_done && (!ursp_is_evict || ursp_slot_free);
   wire ursp_alloc = s_ursp_valid && s_ursp_ready && ursp_is_evict;
 
-  assign s_req_ready = init_done && free_any && !ursp_alloc;
+  reg [`HYL_NUM_CORES-1:0] alloc_late_reg;
+  reg [`HYL_NUM_CORES-1:0] alloc_late_next;
+  reg [`HYL_CORE_W-1:0] alloc_late_core;
+  always @(*) begin
+    alloc_late_core = {`HYL_CORE_W{1'b0}};
+    for (i = `HYL_NUM_CORES - 1; i >= 0; i = i - 1) begin
+      if (alloc_late_reg[i]) begin
+        alloc_late_core = i[`HYL_CORE_W-1:0];
+      end
+    end
+  end
+  wire alloc_late_any = |alloc_late_reg;
+
+  // Requests go first, but not past a report that has already waited a cycle
+  reg [`HYL_NUM_CORES-1:0] alloc_aged_reg;
+  wire alloc_aged = |(alloc_late_reg & alloc_aged_reg);
+  assign s_req_ready = init_done && free_any && !alloc_aged;
   wire req_alloc = s_req_valid && s_req_ready;
+  wire late_report = alloc_late_any && !req_alloc;
+  wire slot_report_now = ursp_alloc && !req_alloc && !alloc_late_any;
 
-  assign alloc_valid = ursp_alloc || req_alloc;
-  assign alloc_entry = ursp_alloc ? ursp_slot : {1'b0, free_index};
+  always @(*) begin
+    alloc_late_next = alloc_late_reg;
+    if (late_report) begin
+      alloc_late_next[alloc_late_core] = 1'b0;
+    end
+    if (ursp_alloc && !slot_report_now) begin
+      alloc_late_next[ursp_core] = 1'b1;
+    end
+  end
 
-  // Snoop responses and CompAck
+  always @(posedge clk) begin
+    if (rst) begin
+      alloc_late_reg <= {`HYL_NUM_CORES{1'b0}};
+      alloc_aged_reg <= {`HYL_NUM_CORES{1'b0}};
+    end else begin
+      alloc_late_reg <= alloc_late_next;
+      alloc_aged_reg <= alloc_late_reg & alloc_late_next;
+    end
+  end
+
+  assign alloc_valid = req_alloc || alloc_late_any || ursp_alloc;
+  assign alloc_entry = req_alloc ? {1'b0, free_index} :
+      alloc_late_any ? {1'b1, 2'b00, alloc_late_core} : ursp_slot;
+
+  // Snoop responses and CompAck. A slot is freed when the hook reports its
+  // retirement, which waits for a cycle without a CompAck, and a slot that
+  // has waited goes before the next CompAck.
   wire srsp_comp_ack = srsp_body[`HYL_SRSP_KIND] == `HYL_SRSP_COMP_ACK;
   wire [`HYL_ENTRY_W-1:0] srsp_entry = srsp_body[`HYL_SRSP_ENTRY];
-  wire slot_retire = commit_valid && commit_id[`HYL_ID_W-1];
+  wire slot_commit = commit_valid && commit_id[`HYL_ID_W-1];
   wire [`HYL_ID_W-1:0] srsp_id = {1'b0, srsp_entry};
-  wire ack_ok = !e_ack_block[srsp_id] && !slot_retire;
+
+  reg [`HYL_NUM_CORES-1:0] free_late_reg;
+  reg [`HYL_NUM_CORES-1:0] free_late_next;
+  reg [`HYL_CORE_W-1:0] free_late_core;
+  always @(*) begin
+    free_late_core = {`HYL_CORE_W{1'b0}};
+    for (i = `HYL_NUM_CORES - 1; i >= 0; i = i - 1) begin
+      if (free_late_reg[i]) begin
+        free_late_core = i[`HYL_CORE_W-1:0];
+      end
+    end
+  end
+  wire free_late_any = |free_late_reg;
+
+  reg [`HYL_NUM_CORES-1:0] free_aged_reg;
+  wire free_aged = |(free_late_reg & free_aged_reg);
+  wire ack_ok = !e_ack_block[srsp_id] && !free_aged;
   assign s_srsp_ready = !srsp_comp_ack || ack_ok;
   wire srsp_accept = s_srsp_valid && s_srsp_ready;
   wire comp_ack_take = srsp_accept && srsp_comp_ack;
   wire snp_resp_take = srsp_accept && !srsp_comp_ack;
 
+  wire late_free = free_late_any && !comp_ack_take;
+  wire slot_release_now = slot_commit && !comp_ack_take && !free_late_any;
+  wire slot_retire = late_free || slot_release_now;
+  wire [`HYL_ID_W-1:0] slot_retire_id = late_free ? {1'b1, 2'b00, free_late_core} : commit_id;
+
+  always @(*) begin
+    free_late_next = free_late_reg;
+    if (late_free) begin
+      free_late_next[free_late_core] = 1'b0;
+    end
+    if (slot_commit && !slot_release_now) begin
+      free_late_next[commit_id[`HYL_CORE_W-1:0]] = 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      free_late_reg <= {`HYL_NUM_CORES{1'b0}};
+      free_aged_reg <= {`HYL_NUM_CORES{1'b0}};
+    end else begin
+      free_late_reg <= free_late_next;
+      free_aged_reg <= free_late_reg & free_late_next;
+    end
+  end
+
   assign retire_valid = comp_ack_take || slot_retire;
-  assign retire_entry = slot_retire ? commit_id : {1'b0, srsp_entry};
+  assign retire_entry = slot_retire ? slot_retire_id : {1'b0, srsp_entry};
   assign rel_valid = comp_ack_take && e_holds[srsp_id];
   assign rel_set = e_line[srsp_id][SET_W-1:0];
 
@@ -274,7 +360,9 @@ module hyl_tracker #(
   assign s_udat_ready = udat_drop || core_wr_ready;
   wire udat_accept = s_udat_valid && s_udat_ready;
 
-  // Line list join in S1
+  // Line lists. A request joins its line's list when it arrives and an
+  // eviction at its first pass. When both join one line in the same cycle,
+  // the eviction goes first.
   wire s1_first = s1_valid && !e_joined[s1_id];
   reg [NUM_ALL-1:0] tail_match;
   reg [`HYL_ID_W-1:0] tail_id;
@@ -289,9 +377,29 @@ module hyl_tracker #(
   end
   wire tail_found = |tail_match;
   wire tail_retires = (comp_ack_take && (tail_id == {1'b0, srsp_entry})) ||
-      (slot_retire && (tail_id == commit_id));
+      (slot_retire && (tail_id == slot_retire_id));
   wire join_head = !tail_found || tail_retires;
   assign s1_head = !s1_first || join_head;
+
+  wire [`HYL_LINE_W-1:0] arrival_line = req_body[`HYL_REQ_LINE];
+  reg [NUM_ALL-1:0] arrival_match;
+  reg [`HYL_ID_W-1:0] arrival_tail;
+  always @(*) begin
+    arrival_tail = {`HYL_ID_W{1'b0}};
+    for (i = 0; i < NUM_ALL; i = i + 1) begin
+      arrival_match[i] = e_tail[i] && (e_line[i] == arrival_line);
+      if (arrival_match[i]) begin
+        arrival_tail = i[`HYL_ID_W-1:0];
+      end
+    end
+  end
+  wire arrival_behind_s1 = s1_first && (s1_line == arrival_line);
+  wire [`HYL_ID_W-1:0] arrival_pred = arrival_behind_s1 ? s1_id : arrival_tail;
+  wire arrival_tail_retires = (comp_ack_take && (arrival_tail == {1'b0, srsp_entry})) ||
+      (slot_retire && (arrival_tail == slot_retire_id));
+  wire arrival_head = !arrival_behind_s1 && (!(|arrival_match) || arrival_tail_retires);
+  wire arrival_untail = req_alloc && !arrival_behind_s1 && (|arrival_match) &&
+      !arrival_tail_retires;
 
   // Pass information in S1
   assign s1_agent = e_agent[s1_id];
@@ -329,9 +437,13 @@ module hyl_tracker #(
       end
     end
   end
-  wire w_wb_head = w_member && (w_old_reason == `HYL_WAIT_WB) && e_queue_head[w_id];
+  // Writeback buffer entries go to waiters strictly in age order. The head
+  // waiter takes its entry while parked and passes again holding it, so the
+  // queue drains as fast as entries come free. A pass that ends up not
+  // needing the entry it holds gives it back at once.
+  wire w_held = e_wb_reserved[w_id] && !e_victim_phase[w_id];
   wire w_snpq_head = w_member && (w_old_reason == `HYL_WAIT_SNPQ) && e_queue_head[w_id];
-  wire wb_ok = (pool_count_reg != 2'd0) && (!wb_waiters || w_wb_head);
+  wire wb_ok = w_held || ((pool_count_reg != 2'd0) && !wb_waiters);
   wire snpq_ok = snpq_avail && (!snpq_waiters || w_snpq_head);
   wire hold_wb = w_need_wb && !wb_ok;
   wire hold_snpq = w_need_snpq && !snpq_ok;
@@ -342,9 +454,26 @@ module hyl_tracker #(
       w_reason;
   wire w_final_retry = !w_hold && w_retry;
   wire w_go = w_valid && !w_hold;
-  wire pool_take = w_go && w_need_wb;
+  wire pool_take = w_go && w_need_wb && !w_held;
+  wire w_wb_drop = w_valid && w_held && !(w_go && w_need_wb);
   assign snpq_take = w_go && w_need_snpq;
   assign w_parked  = w_valid && (w_final_act == `HYL_ACT_PARK);
+
+  // The parked head of the writeback buffer queue takes an entry, except in a
+  // cycle in which a pass leaves a queue
+  wire w_leave = w_valid && w_member &&
+      ((w_final_act != `HYL_ACT_PARK) || (w_final_reason != w_old_reason));
+  reg [`HYL_ID_W-1:0] direct_id;
+  always @(*) begin
+    direct_id = {`HYL_ID_W{1'b0}};
+    for (i = NUM_ENT - 1; i >= 0; i = i - 1) begin
+      if (e_direct_want[i]) begin
+        direct_id = i[`HYL_ID_W-1:0];
+      end
+    end
+  end
+  wire direct_take = (|e_direct_want[NUM_ENT-1:0]) && (pool_count_reg != 2'd0) && !pool_take &&
+      !w_leave;
 
   // Queue position of a new waiter, and the queue a pass leaves
   reg [`HYL_POS_W-1:0] join_pos;
@@ -352,21 +481,21 @@ module hyl_tracker #(
     join_pos = {`HYL_POS_W{1'b0}};
     for (i = 0; i < NUM_ALL; i = i + 1) begin
       if (e_member[i] && (e_reason[i] == w_final_reason) && (w_id != i[`HYL_ID_W-1:0]) &&
+          !(direct_take && (direct_id == i[`HYL_ID_W-1:0])) &&
           ((w_final_reason != `HYL_WAIT_SET) || (e_line[i][SET_W-1:0] == w_set))) begin
         join_pos = join_pos + 1'b1;
       end
     end
   end
-  wire leave_valid = w_valid && w_member &&
-      ((w_final_act != `HYL_ACT_PARK) || (w_final_reason != w_old_reason));
-  wire [`HYL_WAIT_W-1:0] leave_reason = w_old_reason;
+  wire leave_valid = w_leave || direct_take;
+  wire [`HYL_WAIT_W-1:0] leave_reason = direct_take ? `HYL_WAIT_WB : w_old_reason;
   wire [SET_W-1:0] leave_set = w_set;
 
   always @(*) begin
     pool_count_next    = pool_count_reg;
     pool_index_next[0] = pool_index_reg[0];
     pool_index_next[1] = pool_index_reg[1];
-    if (pool_take) begin
+    if (pool_take || direct_take) begin
       pool_index_next[0] = pool_index_reg[1];
       pool_count_next    = pool_count_next - 1'b1;
     end
@@ -377,7 +506,6 @@ module hyl_tracker #(
   end
 
   assign wb_alloc_valid = wb_alloc_ready && (pool_count_reg != 2'd2);
-  wire wb_avail = pool_count_reg != 2'd0;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -415,8 +543,9 @@ module hyl_tracker #(
   assign wb_send_valid   = |e_send_req;
   assign wb_send_index   = e_wb_index[send_id];
   assign wb_send_line    = victim_line_reg[e_wb_index[send_id]];
-  assign wb_cancel_valid = |e_cancel_req;
-  assign wb_cancel_index = e_wb_index[cancel_id];
+  assign wb_cancel_valid = w_wb_drop || (|e_cancel_req);
+  assign wb_cancel_index = w_wb_drop ? e_wb_index[w_id] : e_wb_index[cancel_id];
+  wire cancel_ack = wb_cancel_valid && !w_wb_drop;
 
   // Memory reads in the order they were decided
   wire read_push = w_go && w_mem_read;
@@ -556,7 +685,7 @@ module hyl_tracker #(
     if (drsp_send && drsp_wback) begin
       wback_next[drsp_index[`HYL_CORE_W-1:0]] = 1'b0;
     end
-    if (slot_retire) begin
+    if (slot_commit) begin
       wback_next[commit_id[`HYL_CORE_W-1:0]] = 1'b1;
     end
   end
@@ -596,6 +725,31 @@ module hyl_tracker #(
   // Entries and slots
   wire [`HYL_ID_W-1:0] ret0_id = {1'b0, srsp_entry};
   wire [`HYL_ID_W-1:0] join_pred = tail_id;
+  wire [NUM_ALL-1:0] slot_hold = {alloc_late_reg, {NUM_ENT{1'b0}}};
+  wire [NUM_ALL-1:0] entry_want;
+  wire [2*NUM_ALL-1:0] entry_class;
+  wire [NUM_ALL-1:0] e_generation;
+
+  // Request generations. New passes of entries that arrived before the last
+  // turn of the generation bit go first (class 3 to the arbiter), and the bit
+  // turns whenever no such pass is waiting, so no request waits behind
+  // younger ones for more than one generation.
+  reg generation_reg;
+  reg [NUM_ALL-1:0] senior;
+  always @(*) begin
+    for (i = 0; i < NUM_ALL; i = i + 1) begin
+      senior[i] = (i < NUM_ENT) && entry_want[i] && (entry_class[2*i+:2] == 2'd2) &&
+          (e_generation[i] != generation_reg);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      generation_reg <= 1'b0;
+    end else if (!(|senior)) begin
+      generation_reg <= !generation_reg;
+    end
+  end
 
   generate
     for (g = 0; g < NUM_ALL; g = g + 1) begin : g_entry
@@ -628,17 +782,22 @@ module hyl_tracker #(
           .alloc_txid(req_body[`HYL_REQ_TXID]),
           .alloc_op(alloc_op),
           .alloc_cos(req_body[`HYL_REQ_COS]),
+          .alloc_generation(generation_reg),
           .wb_beat_valid(wb_beat_here),
           .wb_beat(udat_beat),
           .arb_take(arb_grant[g]),
+          .arrival_head(arrival_head),
+          .arrival_pred(arrival_pred),
           .join_valid(s1_first && (s1_id == ID)),
           .join_head(join_head),
           .join_pred(join_pred),
-          .untail(s1_first && tail_found && !tail_retires && (tail_id == ID)),
+          .untail((s1_first && tail_found && !tail_retires && (tail_id == ID)) ||
+              (arrival_untail && (arrival_tail == ID)) ||
+              (req_alloc && arrival_behind_s1 && (s1_id == ID))),
           .ret0_valid(comp_ack_take),
           .ret0_id(ret0_id),
           .ret1_valid(slot_retire),
-          .ret1_id(commit_id),
+          .ret1_id(slot_retire_id),
           .w_take(w_valid && (w_id == ID)),
           .w_act(w_final_act),
           .w_reason(w_final_reason),
@@ -654,6 +813,7 @@ module hyl_tracker #(
           .w_vict_snoop(w_vict_snoop),
           .w_vict_dirty(w_vict_dirty),
           .w_wb_take(pool_take),
+          .w_wb_drop(w_wb_drop),
           .w_wb_index(pool_index_reg[0]),
           .w_mem_read(w_mem_read),
           .join_pos(join_pos),
@@ -665,7 +825,7 @@ module hyl_tracker #(
           .rel_valid(rel_valid),
           .rel_set(rel_set),
           .mask_update(mask_update),
-          .wb_avail(wb_avail),
+          .wb_direct_take(direct_take && (direct_id == ID)),
           .snpq_avail(snpq_avail),
           .srsp_take(snp_resp_take && mine_srsp),
           .srsp_data(srsp_body[`HYL_SRSP_DATA]),
@@ -676,13 +836,14 @@ module hyl_tracker #(
           .mem_done(rd_done_valid && !IS_WB && (rd_done_entry == ID[`HYL_ENTRY_W-1:0])),
           .mem_err(rd_done_err),
           .vread_done(vread_here),
-          .wb_req_ack(((send_id == ID) && wb_send_valid) || ((cancel_id == ID) && wb_cancel_valid)),
+          .wb_req_ack(((send_id == ID) && wb_send_valid) || ((cancel_id == ID) && cancel_ack)),
           .arr_beat0(!IS_WB && arr_beat0 && (arr_entry == ID[`HYL_ENTRY_W-1:0])),
           .ddat_take(!IS_WB && go_take && (go_entry == ID[`HYL_ENTRY_W-1:0])),
           .comp_sent(!IS_WB && drsp_send && !drsp_wback && (drsp_index == ID[`HYL_ENTRY_W-1:0])),
           .commit_take(commit_valid && (commit_id == ID)),
           .commit_err(commit_read_err),
           .comp_ack(comp_ack_take && mine_srsp),
+          .slot_done(IS_WB && slot_retire && (slot_retire_id == ID)),
           .valid(e_valid[g]),
           .line(e_line[g]),
           .agent(e_agent[g]),
@@ -696,9 +857,10 @@ module hyl_tracker #(
           .snoop_count(e_snp_count[g]),
           .holds(e_holds[g]),
           .way(e_way[g]),
-          .want(req_want[g]),
+          .want(entry_want[g]),
           .kind(req_kind[g*`HYL_PASS_W+:`HYL_PASS_W]),
-          .pass_class(req_class[g*2+:2]),
+          .pass_class(entry_class[g*2+:2]),
+          .generation(e_generation[g]),
           .duse(req_duse[g*`HYL_DUSE_W+:`HYL_DUSE_W]),
           .member(e_member[g]),
           .reason(e_reason[g]),
@@ -710,6 +872,7 @@ module hyl_tracker #(
           .wb_cancel_req(e_cancel_req[g]),
           .wb_index(e_wb_index[g]),
           .wb_reserved(e_wb_reserved[g]),
+          .wb_direct_want(e_direct_want[g]),
           .ack_block(e_ack_block[g]),
           .snp_data(e_snp_data[g]),
           .snp_dirty(e_snp_dirty[g]),
@@ -719,6 +882,8 @@ module hyl_tracker #(
           .grant(e_grant[g])
       );
 
+      assign req_want[g] = entry_want[g] && !slot_hold[g];
+      assign req_class[g*2+:2] = senior[g] ? 2'd3 : entry_class[g*2+:2];
       assign req_line[g*`HYL_LINE_W+:`HYL_LINE_W] = e_line[g];
       assign req_set_member[g] = e_member[g] && (e_reason[g] == `HYL_WAIT_SET);
       if (g < NUM_ENT) begin : g_lock

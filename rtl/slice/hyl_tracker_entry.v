@@ -1,11 +1,11 @@
 `include "hyl_defs.vh"
 
-// One tracker entry, or one core's writeback slot (IS_WB). The entry joins its
-// line's list at its first pass, waits for its predecessor, then runs its
-// transaction as a series of tag pipeline passes. An entry that cannot go on
-// waits in a resource queue, where its position only ever counts down, so
-// waiters of one set, of the writeback buffer or of the snoop queue are served
-// in the order they first waited.
+// One tracker entry, or one core's writeback slot (IS_WB). A request joins its
+// line's list when it arrives and a slot at its first pass. Either waits for
+// its predecessor, then runs its transaction as a series of tag pipeline
+// passes. An entry that cannot go on waits in a resource queue, where its
+// position only ever counts down, so waiters of one set, of the writeback
+// buffer or of the snoop queue are served in the order they first waited.
 module hyl_tracker_entry #(
     parameter IS_WB = 0,
     parameter SET_W = `HYL_SET_W
@@ -20,11 +20,14 @@ module hyl_tracker_entry #(
     input wire [ `HYL_TXID_W-1:0] alloc_txid,
     input wire [             2:0] alloc_op,
     input wire [  `HYL_COS_W-1:0] alloc_cos,
+    input wire                    alloc_generation,
     input wire                    wb_beat_valid,
     input wire                    wb_beat,
 
     // Pass issue and line list
     input wire                 arb_take,
+    input wire                 arrival_head,
+    input wire [`HYL_ID_W-1:0] arrival_pred,
     input wire                 join_valid,
     input wire                 join_head,
     input wire [`HYL_ID_W-1:0] join_pred,
@@ -50,6 +53,7 @@ module hyl_tracker_entry #(
     input wire                   w_vict_snoop,
     input wire                   w_vict_dirty,
     input wire                   w_wb_take,
+    input wire                   w_wb_drop,
     input wire [  `HYL_WB_W-1:0] w_wb_index,
     input wire                   w_mem_read,
     input wire [ `HYL_POS_W-1:0] join_pos,
@@ -63,7 +67,7 @@ module hyl_tracker_entry #(
     input wire                   rel_valid,
     input wire [      SET_W-1:0] rel_set,
     input wire                   mask_update,
-    input wire                   wb_avail,
+    input wire                   wb_direct_take,
     input wire                   snpq_avail,
 
     // Transaction events
@@ -83,6 +87,7 @@ module hyl_tracker_entry #(
     input wire commit_take,
     input wire commit_err,
     input wire comp_ack,
+    input wire slot_done,
 
     // State seen by the tracker and the pipeline
     output wire                    valid,
@@ -101,6 +106,7 @@ module hyl_tracker_entry #(
     output wire                    want,
     output wire [ `HYL_PASS_W-1:0] kind,
     output wire [             1:0] pass_class,
+    output wire                    generation,
     output wire [ `HYL_DUSE_W-1:0] duse,
     output wire                    member,
     output wire [ `HYL_WAIT_W-1:0] reason,
@@ -112,6 +118,7 @@ module hyl_tracker_entry #(
     output wire                    wb_cancel_req,
     output wire [   `HYL_WB_W-1:0] wb_index,
     output wire                    wb_reserved,
+    output wire                    wb_direct_want,
     output wire                    ack_block,
     output wire                    snp_data,
     output wire                    snp_dirty,
@@ -217,9 +224,9 @@ module hyl_tracker_entry #(
       pos_reg - 1'b1 : pos_reg;
   wire head_now = member_reg && (pos_after_leave == {`HYL_POS_W{1'b0}});
   wire set_event = (rel_valid && (rel_set == set)) || mask_update;
-  wire wake = head_now && (((reason_reg == `HYL_WAIT_SET) && (set_event || (leave_same &&
-      (pos_reg == 6'd1)))) || ((reason_reg == `HYL_WAIT_WB) && wb_avail) ||
-      ((reason_reg == `HYL_WAIT_SNPQ) && snpq_avail));
+  // The head of the writeback buffer queue wakes holding its entry
+  wire wake = (head_now && (((reason_reg == `HYL_WAIT_SET) && (set_event || (leave_same &&
+      (pos_reg == 6'd1)))) || ((reason_reg == `HYL_WAIT_SNPQ) && snpq_avail))) || wb_direct_take;
 
   // Pass request
   reg want_comb;
@@ -385,7 +392,7 @@ module hyl_tracker_entry #(
           vict_dirty_next = w_vict_dirty;
           vict_read_next  = 1'b0;
           vict_data_next  = 1'b0;
-          wb_res_next     = w_wb_take;
+          wb_res_next     = w_wb_take || wb_res_reg;
           mem_wait_next   = w_mem_read;
           mem_err_next    = 1'b0;
           comp_mode_next  = 1'b0;
@@ -400,6 +407,16 @@ module hyl_tracker_entry #(
         default: begin
         end
       endcase
+    end
+
+    // Writeback buffer entry taken while waiting, used by the next pass or
+    // given back
+    if (wb_direct_take) begin
+      wb_res_next = 1'b1;
+      member_next = 1'b0;
+    end
+    if (w_take && w_wb_drop) begin
+      wb_res_next = 1'b0;
     end
 
     // Victim entry read back
@@ -460,7 +477,7 @@ module hyl_tracker_entry #(
     end
 
     // Retirement
-    if (comp_ack || (is_eviction && commit_take)) begin
+    if (comp_ack || slot_done) begin
       state_next       = ST_FREE;
       joined_next      = 1'b0;
       tail_next        = 1'b0;
@@ -514,7 +531,13 @@ module hyl_tracker_entry #(
       mem_wait_next    = 1'b0;
       comp_mode_next   = 1'b0;
       if (!is_eviction) begin
-        beats_next = 2'b00;
+        beats_next  = 2'b00;
+        joined_next = 1'b1;
+        tail_next   = 1'b1;
+        pred_next   = arrival_pred;
+        if (!arrival_head) begin
+          state_next = ST_LINE;
+        end
       end
     end
   end
@@ -597,11 +620,13 @@ module hyl_tracker_entry #(
       reg [`HYL_WAY_W-1:0] way_reg;
       reg [1:0] grant_reg;
       reg [`HYL_WB_W-1:0] wb_index_reg;
+      reg generation_reg;
 
       always @(posedge clk) begin
         if (alloc_valid) begin
-          txid_reg <= alloc_txid;
-          cos_reg  <= alloc_cos;
+          txid_reg       <= alloc_txid;
+          cos_reg        <= alloc_cos;
+          generation_reg <= alloc_generation;
         end
         if (w_take && (w_act == `HYL_ACT_GRANT)) begin
           grant_reg <= w_grant;
@@ -609,55 +634,62 @@ module hyl_tracker_entry #(
         if (w_take && w_lock) begin
           way_reg <= w_way;
         end
-        if (w_take && w_wb_take) begin
+        if ((w_take && w_wb_take) || wb_direct_take) begin
           wb_index_reg <= w_wb_index;
         end
       end
 
-      assign txid     = txid_reg;
-      assign cos      = cos_reg;
-      assign way      = way_reg;
-      assign grant    = grant_reg;
-      assign wb_index = wb_index_reg;
+      assign txid       = txid_reg;
+      assign cos        = cos_reg;
+      assign way        = way_reg;
+      assign grant      = grant_reg;
+      assign wb_index   = wb_index_reg;
+      assign generation = generation_reg;
     end else begin : g_slot_fields
       // A writeback slot's core is its index, and it holds no way
-      assign txid     = {`HYL_TXID_W{1'b0}};
-      assign cos      = {`HYL_COS_W{1'b0}};
-      assign way      = {`HYL_WAY_W{1'b0}};
-      assign grant    = `HYL_GRANT_NONE;
-      assign wb_index = {`HYL_WB_W{1'b0}};
-      wire unused_fields = &{1'b0, alloc_txid, alloc_cos, w_grant, w_way, w_wb_index};
+      assign txid       = {`HYL_TXID_W{1'b0}};
+      assign cos        = {`HYL_COS_W{1'b0}};
+      assign way        = {`HYL_WAY_W{1'b0}};
+      assign grant      = `HYL_GRANT_NONE;
+      assign wb_index   = {`HYL_WB_W{1'b0}};
+      assign generation = 1'b0;
+      wire unused_fields = &{
+        1'b0, alloc_txid, alloc_cos, alloc_generation, w_grant, w_way, w_wb_index, wb_direct_take
+      };
     end
   endgenerate
 
-  assign valid         = busy;
-  assign line          = line_reg;
-  assign agent         = agent_reg;
-  assign op            = op_reg;
-  assign list_tail     = joined_reg && tail_reg;
-  assign joined        = joined_reg;
-  assign line_head     = joined_reg && (state_reg != ST_LINE) && (state_reg != ST_FREE);
-  assign pred          = pred_reg;
-  assign snoop_count   = snp_count_reg;
-  assign holds         = holds_reg;
-  assign want          = want_comb;
-  assign kind          = kind_comb;
-  assign pass_class    = class_comb;
-  assign duse          = duse_comb;
-  assign member        = member_reg;
-  assign reason        = reason_reg;
-  assign queue_head    = member_reg && (pos_reg == {`HYL_POS_W{1'b0}});
-  assign victim_phase  = (state_reg == ST_ACTIVE) && (phase_reg == PH_MISS);
-  assign ddat_ready    = ddat_ready_reg;
-  assign comp_pend     = comp_pend_reg;
-  assign wb_send_req   = (state_reg == ST_ACTIVE) && (phase_reg == PH_MISS) && vict_send;
+  assign valid = busy;
+  assign line = line_reg;
+  assign agent = agent_reg;
+  assign op = op_reg;
+  assign list_tail = joined_reg && tail_reg;
+  assign joined = joined_reg;
+  assign line_head = joined_reg && (state_reg != ST_LINE) && (state_reg != ST_FREE);
+  assign pred = pred_reg;
+  assign snoop_count = snp_count_reg;
+  assign holds = holds_reg;
+  assign want = want_comb;
+  assign kind = kind_comb;
+  assign pass_class = class_comb;
+  assign duse = duse_comb;
+  assign member = member_reg;
+  assign reason = reason_reg;
+  assign queue_head = member_reg && (pos_reg == {`HYL_POS_W{1'b0}});
+  assign victim_phase = (state_reg == ST_ACTIVE) && (phase_reg == PH_MISS);
+  assign ddat_ready = ddat_ready_reg;
+  // Comp leaves only after its commit, which trails the write stage
+  assign comp_pend = comp_pend_reg && !commit_pend_reg;
+  assign wb_send_req = (state_reg == ST_ACTIVE) && (phase_reg == PH_MISS) && vict_send;
   assign wb_cancel_req = (state_reg == ST_ACTIVE) && (phase_reg == PH_MISS) && vict_cancel;
-  assign wb_reserved   = wb_res_reg;
-  assign ack_block     = commit_pend_reg || fix_pend_reg || inflight_reg;
-  assign snp_data      = snp_data_reg;
-  assign snp_dirty     = snp_dirty_reg;
-  assign snp_kept      = snp_kept_reg;
-  assign comp_mode     = comp_mode_reg;
-  assign fill_err      = mem_err_reg;
+  assign wb_reserved = wb_res_reg;
+  assign wb_direct_want = (state_reg == ST_PARKED) && member_reg && (reason_reg == `HYL_WAIT_WB) &&
+      (pos_reg == {`HYL_POS_W{1'b0}});
+  assign ack_block = commit_pend_reg || fix_pend_reg || inflight_reg;
+  assign snp_data = snp_data_reg;
+  assign snp_dirty = snp_dirty_reg;
+  assign snp_kept = snp_kept_reg;
+  assign comp_mode = comp_mode_reg;
+  assign fill_err = mem_err_reg;
 
 endmodule

@@ -480,6 +480,31 @@ module tb_tracker;
     end
   endtask
 
+  // Requests for one line commit in the order they reached the slice, read
+  // from the ports and the commit and allocation hooks
+  int arrival[32];
+  int last_arrival[logic [`HYL_LINE_W-1:0]];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      last_arrival.delete();
+    end else begin
+      if (dut.commit_valid && !dut.commit_entry[5]) begin
+        if (last_arrival.exists(dut.commit_line) &&
+            (arrival[dut.commit_entry[4:0]] < last_arrival[dut.commit_line])) begin
+          fail($sformatf("line %h: request of cycle %0d served after one of cycle %0d",
+                         dut.commit_line, arrival[dut.commit_entry[4:0]],
+                         last_arrival[dut.commit_line]));
+        end
+        last_arrival[dut.commit_line] = arrival[dut.commit_entry[4:0]];
+      end
+      if (s_req_valid && s_req_ready) begin
+        if (!dut.alloc_valid || dut.alloc_entry[5]) fail("request taken without its allocation");
+        else arrival[dut.alloc_entry[4:0]] = cycle;
+      end
+    end
+  end
+
   // One writer or many readers, and at most one F
   always @(posedge clk) begin
     if (!rst) begin
