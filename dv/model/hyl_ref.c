@@ -17,6 +17,8 @@
 #define LINE_LIMIT (1LL << 42)
 #define IO_AGENT 8
 #define ALL_CORES 0xff
+#define IO_WRITES 1024
+#define IO_READS 256
 
 /* L2 states */
 #define STATE_I 0
@@ -71,8 +73,8 @@ struct line_state {
     int llc;
     long long last_arrival;
     int l2[NUM_CORES];
-    int golden_valid;
     unsigned char golden[LINE_BYTES];
+    unsigned char known[LINE_BYTES];
     int golden_core;
     long long golden_cycle;
 };
@@ -87,6 +89,14 @@ struct snoop_record {
     int dirty;
 };
 
+/* A copy of the golden value at one point of the line's coherence order */
+struct snapshot {
+    unsigned char bytes[LINE_BYTES];
+    unsigned char known[LINE_BYTES];
+    int core;
+    long long cycle;
+};
+
 struct slot_state {
     int busy;
     int committed;
@@ -94,6 +104,26 @@ struct slot_state {
     long long alloc_cycle;
     int snoop_count;
     struct snoop_record snoops[MAX_SNOOPS];
+    int once_taken;
+    struct snapshot once;
+};
+
+/* Line write of the I/O port, waiting for its commit */
+struct io_write {
+    int valid;
+    long long line;
+    long long order;
+    unsigned char bytes[LINE_BYTES];
+    unsigned long long strobe;
+    long long cycle;
+};
+
+/* Line read of the I/O port, committed and waiting for its R beats */
+struct io_read {
+    int valid;
+    long long line;
+    long long order;
+    struct snapshot value;
 };
 
 struct request_state {
@@ -168,6 +198,10 @@ struct model_state {
     struct slot_state slots[NUM_SLICES][NUM_SLOTS];
     struct request_state requests[NUM_CORES][NUM_TXIDS];
     struct eviction_state evictions[NUM_CORES][NUM_SLICES];
+    struct io_write io_writes[IO_WRITES];
+    struct io_read io_reads[IO_READS];
+    long long io_order;
+    int io_watched;
 
     long commits;
     long snoops;
@@ -175,6 +209,8 @@ struct model_state {
     long loads;
     long stores;
     long retires;
+    long io_line_writes;
+    long io_line_reads;
     long long longest_life;
 };
 
@@ -448,6 +484,9 @@ void hyl_ref_init(int inclusive, int seed, int watchdog_cycles)
     memset(model.slots, 0, sizeof model.slots);
     memset(model.requests, 0, sizeof model.requests);
     memset(model.evictions, 0, sizeof model.evictions);
+    memset(model.io_writes, 0, sizeof model.io_writes);
+    memset(model.io_reads, 0, sizeof model.io_reads);
+    model.io_watched = 0;
     model.inclusive = inclusive != 0;
     model.seed = seed;
     model.watchdog = watchdog_cycles;
@@ -615,6 +654,96 @@ static int settle_own_victims(int slice, int entry, long long line, long long cy
         index = 0;
     }
     return rc;
+}
+
+/* Golden values seen by the I/O port */
+static void take_snapshot(const struct line_state *state, struct snapshot *copy, long long cycle)
+{
+    memcpy(copy->bytes, state->golden, LINE_BYTES);
+    memcpy(copy->known, state->known, LINE_BYTES);
+    copy->core = state->golden_core;
+    copy->cycle = cycle;
+}
+
+/* Bytes 8w to 8w+7 as one little-endian word, for error lines */
+static unsigned long long word_of(const unsigned char *bytes, int word)
+{
+    unsigned long long value = 0;
+    int byte;
+    for (byte = 7; byte >= 0; byte--)
+        value = value << 8 | bytes[8 * word + byte];
+    return value;
+}
+
+/* The IoRead's value is the line at its SnpOnce answer when the entry sent
+   one, because the owner may store again before the commit, and the line at
+   the commit otherwise. */
+static int io_read_commit(const struct slot_state *slot, const struct line_state *state,
+                          long long cycle)
+{
+    int index;
+
+    if (!model.io_watched)
+        return 0;
+    for (index = 0; index < IO_READS; index++) {
+        struct io_read *read = &model.io_reads[index];
+        if (read->valid)
+            continue;
+        read->valid = 1;
+        read->line = state->line;
+        read->order = model.io_order++;
+        if (slot->once_taken)
+            read->value = slot->once;
+        else
+            take_snapshot(state, &read->value, cycle);
+        return 0;
+    }
+    return ref_error(cycle, text("at most %d", IO_READS), "more",
+                     "IoRead line 0x%llx committed line reads awaiting their data", state->line);
+}
+
+/* The oldest registered write of the line takes effect at the commit. Writes
+   of one line that are open together come from one AXI ID, so the oldest is
+   the one the bridge acquires first. */
+static int io_write_commit(const struct commit_event *event, struct line_state *state)
+{
+    struct io_write *oldest = NULL;
+    int full;
+    int index;
+
+    if (!model.io_watched) {
+        memset(state->known, 0, LINE_BYTES);
+        state->golden_core = -1;
+        return 0;
+    }
+    for (index = 0; index < IO_WRITES; index++) {
+        struct io_write *write = &model.io_writes[index];
+        if (write->valid && write->line == event->line && (!oldest || write->order < oldest->order))
+            oldest = write;
+    }
+    if (!oldest) {
+        memset(state->known, 0, LINE_BYTES);
+        state->golden_core = -1;
+        return ref_error(event->cycle, "I/O write of the line open", "none",
+                         "slice %d entry %d line 0x%llx %s commit", event->slice, event->entry,
+                         event->line, txn_name(event->txn));
+    }
+    oldest->valid = 0;
+    model.io_line_writes++;
+    for (index = 0; index < LINE_BYTES; index++) {
+        if (oldest->strobe >> index & 1) {
+            state->golden[index] = oldest->bytes[index];
+            state->known[index] = 1;
+        }
+    }
+    state->golden_core = IO_AGENT;
+    state->golden_cycle = event->cycle;
+    full = oldest->strobe == ~0ULL;
+    if (full != (event->txn == TXN_IO_WRITE_FULL))
+        return ref_error(event->cycle, txn_name(full ? TXN_IO_WRITE_FULL : TXN_IO_WRITE_PART),
+                         txn_name(event->txn), "slice %d entry %d line 0x%llx strobe 0x%016llx type",
+                         event->slice, event->entry, event->line, oldest->strobe);
+    return 0;
 }
 
 /* Transaction table */
@@ -1012,10 +1141,12 @@ int hyl_ref_commit(int slice, int entry, long long line, int txn, int agent, int
     state->llc = (out.llc & seen_llc) ? (out.llc & seen_llc) : seen_llc;
     if (model.inclusive && presence != 0 && (state->llc & ~LLC_ABSENT))
         state->llc &= ~LLC_ABSENT;
-    /* An I/O write changes the line at IoCommit, after its commit */
+    /* I/O data: a read sees the line as it stands, a write replaces its strobed bytes */
+    if (txn == TXN_IO_READ && agent == IO_AGENT)
+        rc |= io_read_commit(slot, state, cycle);
     if (out.golden_lost) {
         state->llc = LLC_ANY;
-        state->golden_valid = 0;
+        rc |= io_write_commit(&event, state);
     }
 
     slot->snoop_count = 0;
@@ -1236,6 +1367,10 @@ int hyl_ref_snoop_resp(int core, int slice, int entry, int final_state, int data
         snoop->final_state = final_state;
         snoop->data = data;
         snoop->dirty = dirty;
+        if (snoop->op == SNP_ONCE) {
+            slot->once_taken = 1;
+            take_snapshot(line_get(snoop->line), &slot->once, cycle);
+        }
         if (!legal_response(snoop->op, final_state, data, dirty))
             return ref_error(cycle, text("response legal for %s", snoop_name(snoop->op)),
                              text("final %d data %d dirty %d", final_state, data, dirty),
@@ -1334,18 +1469,19 @@ void hyl_ref_store(int core, long long line, const svBitVecVal *data, long long 
         ref_error(cycle, "M", state_name(state->l2[core]), "store by %d line 0x%llx", core,
                   line);
     unpack_line(data, state->golden);
-    state->golden_valid = 1;
+    memset(state->known, 1, LINE_BYTES);
     state->golden_core = core;
     state->golden_cycle = cycle;
 }
 
-/* A line seen for the first time takes its value from that load, since the
-   memory's initial contents belong to the testbench. */
+/* Bytes of a line that nothing has written yet take their value from the
+   first load that shows them, since the memory's initial contents belong to
+   the testbench. */
 int hyl_ref_load_check(int core, long long line, const svBitVecVal *data, long long cycle)
 {
     struct line_state *state;
     unsigned char seen[LINE_BYTES];
-    int word;
+    int index;
 
     if (not_ready(cycle))
         return 1;
@@ -1355,27 +1491,98 @@ int hyl_ref_load_check(int core, long long line, const svBitVecVal *data, long l
     model.loads++;
     state = line_get(line);
     unpack_line(data, seen);
-    if (!state->golden_valid) {
-        memcpy(state->golden, seen, LINE_BYTES);
-        state->golden_valid = 1;
-        state->golden_core = -1;
-        state->golden_cycle = cycle;
-        return 0;
-    }
-    for (word = 0; word < LINE_BYTES / 8; word++) {
-        unsigned long long expected = 0;
-        unsigned long long observed = 0;
-        int byte;
-        if (!memcmp(state->golden + 8 * word, seen + 8 * word, 8))
+    for (index = 0; index < LINE_BYTES; index++) {
+        int word = index / 8;
+        if (!state->known[index] || state->golden[index] == seen[index])
             continue;
-        for (byte = 7; byte >= 0; byte--) {
-            expected = expected << 8 | state->golden[8 * word + byte];
-            observed = observed << 8 | seen[8 * word + byte];
-        }
-        return ref_error(cycle, text("0x%016llx", expected), text("0x%016llx", observed),
+        return ref_error(cycle, text("0x%016llx", word_of(state->golden, word)),
+                         text("0x%016llx", word_of(seen, word)),
                          "load by %d line 0x%llx bytes %d-%d (last store by %d at cycle %lld)",
                          core, line, 8 * word, 8 * word + 7, state->golden_core,
                          state->golden_cycle);
+    }
+    for (index = 0; index < LINE_BYTES; index++) {
+        if (!state->known[index]) {
+            state->golden[index] = seen[index];
+            state->known[index] = 1;
+        }
+    }
+    return 0;
+}
+
+/* I/O port */
+void hyl_ref_io_watch(void)
+{
+    model.io_watched = 1;
+}
+
+int hyl_ref_io_write(long long line, const svBitVecVal *data, long long strobe, long long cycle)
+{
+    int index;
+
+    if (not_ready(cycle))
+        return 1;
+    if (bad_line(line) || !data)
+        return ref_error(cycle, "fields in range", "line out of range", "I/O write line 0x%llx",
+                         line);
+    for (index = 0; index < IO_WRITES; index++) {
+        struct io_write *write = &model.io_writes[index];
+        if (write->valid)
+            continue;
+        write->valid = 1;
+        write->line = line;
+        write->order = model.io_order++;
+        write->strobe = (unsigned long long)strobe;
+        write->cycle = cycle;
+        unpack_line(data, write->bytes);
+        return 0;
+    }
+    return ref_error(cycle, text("at most %d", IO_WRITES), "more",
+                     "I/O write line 0x%llx open line writes", line);
+}
+
+/* Bytes that the snapshot does not know and that nothing has written since
+   are memory contents, so they are learnt like a first load. */
+int hyl_ref_io_read_check(long long line, const svBitVecVal *data, long long lanes,
+                          long long cycle)
+{
+    struct io_read *oldest = NULL;
+    struct line_state *state;
+    unsigned char seen[LINE_BYTES];
+    int index;
+
+    if (not_ready(cycle))
+        return 1;
+    if (bad_line(line) || !data)
+        return ref_error(cycle, "fields in range", "line out of range", "I/O read line 0x%llx",
+                         line);
+    for (index = 0; index < IO_READS; index++) {
+        struct io_read *read = &model.io_reads[index];
+        if (read->valid && read->line == line && (!oldest || read->order < oldest->order))
+            oldest = read;
+    }
+    if (!oldest)
+        return ref_error(cycle, "committed IoRead", "none", "I/O read data line 0x%llx", line);
+    oldest->valid = 0;
+    model.io_line_reads++;
+    state = line_get(line);
+    unpack_line(data, seen);
+    for (index = 0; index < LINE_BYTES; index++) {
+        int word = index / 8;
+        if (!((unsigned long long)lanes >> index & 1))
+            continue;
+        if (oldest->value.known[index]) {
+            if (oldest->value.bytes[index] != seen[index])
+                return ref_error(cycle, text("0x%016llx", word_of(oldest->value.bytes, word)),
+                                 text("0x%016llx", word_of(seen, word)),
+                                 "I/O read line 0x%llx bytes %d-%d (last write by %d at cycle "
+                                 "%lld, read at cycle %lld)",
+                                 line, 8 * word, 8 * word + 7, oldest->value.core,
+                                 state->golden_cycle, oldest->value.cycle);
+        } else if (!state->known[index]) {
+            state->golden[index] = seen[index];
+            state->known[index] = 1;
+        }
     }
     return 0;
 }
@@ -1425,14 +1632,33 @@ int hyl_ref_final(void)
             eviction->valid = 0;
         }
     }
+    for (index = 0; index < IO_WRITES; index++) {
+        struct io_write *write = &model.io_writes[index];
+        if (!write->valid)
+            continue;
+        pending++;
+        ref_error(model.now, "committed", text("written at cycle %lld", write->cycle),
+                  "end of test I/O write line 0x%llx", write->line);
+        write->valid = 0;
+    }
+    for (index = 0; index < IO_READS; index++) {
+        struct io_read *read = &model.io_reads[index];
+        if (!read->valid)
+            continue;
+        pending++;
+        ref_error(model.now, "data on R", text("committed at cycle %lld", read->value.cycle),
+                  "end of test IoRead line 0x%llx", read->line);
+        read->valid = 0;
+    }
     if (out) {
         fprintf(out,
                 "REF-SUMMARY build=%s commits=%ld retires=%ld snoops=%ld grants=%ld loads=%ld "
-                "stores=%ld lines=%lu longest_entry_cycles=%lld in_flight=%ld errors=%d\n",
+                "stores=%ld io_line_writes=%ld io_line_reads=%ld lines=%lu "
+                "longest_entry_cycles=%lld in_flight=%ld errors=%d\n",
                 model.inclusive ? "inclusive" : "non-inclusive", model.commits, model.retires,
-                model.snoops, model.grants, model.loads, model.stores,
-                (unsigned long)model.line_count, model.longest_life, busy + pending,
-                model.errors);
+                model.snoops, model.grants, model.loads, model.stores, model.io_line_writes,
+                model.io_line_reads, (unsigned long)model.line_count, model.longest_life,
+                busy + pending, model.errors);
         fflush(out);
     }
     return model.errors;

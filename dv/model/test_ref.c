@@ -930,6 +930,131 @@ static void io_rows(int inclusive)
     expect_fault("snoops");
 }
 
+/* I/O data through the golden memory */
+static void io_commit(long long line, int txn, const struct answer *answer, int presence,
+                      int excl)
+{
+    int slice = hyl_ref_slice_of(line);
+
+    hyl_ref_alloc(slice, 9, next());
+    if (answer)
+        snoop(slice, 9, line, answer);
+    hyl_ref_commit(slice, 9, line, txn, 8, G_NONE, presence, excl, 0, next());
+    hyl_ref_retire(slice, 9, next());
+}
+
+static void io_data(int core, long long line, int op, int entry, unsigned value,
+                    unsigned long long strobe, unsigned written)
+{
+    svBitVecVal old_words[16];
+    svBitVecVal new_words[16];
+    int byte;
+
+    fill(old_words, value);
+    fill(new_words, written);
+    for (byte = 0; byte < 64; byte++) {
+        if (strobe >> byte & 1) {
+            old_words[byte / 4] &= ~(0xffu << (8 * (byte % 4)));
+            old_words[byte / 4] |= new_words[byte / 4] & (0xffu << (8 * (byte % 4)));
+        }
+    }
+    hyl_ref_request(core, line, op, entry, next());
+    hyl_ref_alloc(hyl_ref_slice_of(line), entry, next());
+    hyl_ref_commit(hyl_ref_slice_of(line), entry, line, op, core, G_E, 1 << core, 1, 1, next());
+    hyl_ref_grant(core, line, entry, G_E, 0, next());
+    set_state(core, line, ST_E);
+    hyl_ref_load_check(core, line, old_words, next());
+    hyl_ref_retire(hyl_ref_slice_of(line), entry, next());
+}
+
+static void io_data_rows(int inclusive)
+{
+    long long line = pick_line(2, 0);
+    svBitVecVal words[16];
+    struct answer answer = {3, INV, FIN_I, 1, 1};
+    struct answer once = {0, ONCE, FIN_KEEP, 1, 1};
+
+    begin("Partial I/O write merged into the M owner's data", inclusive);
+    hyl_ref_io_watch();
+    modified_at(3, line, 0x700, 0x702);
+    fill(words, 0x7aa);
+    hyl_ref_io_write(line, words, 0xff00ff, next());
+    io_commit(line, IO_WRITE_PART, &answer, 0x00, 0);
+    io_data(2, line, RS, 2, 0x702, 0xff00ff, 0x7aa);
+    expect_clean();
+
+    begin("Partial I/O write that loses the owner's data", inclusive);
+    hyl_ref_io_watch();
+    modified_at(3, line, 0x700, 0x702);
+    fill(words, 0x7aa);
+    hyl_ref_io_write(line, words, 0xff00ff, next());
+    io_commit(line, IO_WRITE_PART, &answer, 0x00, 0);
+    io_data(2, line, RS, 2, 0x700, 0xff00ff, 0x7aa);
+    expect_fault("load by 2");
+
+    begin("Two I/O writes of one line take effect in order", inclusive);
+    hyl_ref_io_watch();
+    fill(words, 0x7b0);
+    hyl_ref_io_write(line, words, ~0ULL, next());
+    fill(words, 0x7b1);
+    hyl_ref_io_write(line, words, 0xf0, next());
+    io_commit(line, IO_WRITE_FULL, NULL, 0x00, 0);
+    io_commit(line, IO_WRITE_PART, NULL, 0x00, 0);
+    io_data(1, line, RS, 2, 0x7b0, 0xf0, 0x7b1);
+    expect_clean();
+
+    begin("IoWriteFull for a write with a partial strobe", inclusive);
+    hyl_ref_io_watch();
+    fill(words, 0x7c0);
+    hyl_ref_io_write(line, words, 0x7fffffffffffffffLL, next());
+    io_commit(line, IO_WRITE_FULL, NULL, 0x00, 0);
+    expect_fault("type");
+
+    begin("IoWrite commit with no I/O write open", inclusive);
+    hyl_ref_io_watch();
+    io_commit(line, IO_WRITE_FULL, NULL, 0x00, 0);
+    expect_fault("I/O write of the line open");
+
+    begin("IoRead returns the owner's data at its SnpOnce", inclusive);
+    hyl_ref_io_watch();
+    modified_at(0, line, 0x800, 0x801);
+    io_commit(line, IO_READ, &once, 0x01, 1);
+    store(0, line, 0x802);
+    fill(words, 0x801);
+    hyl_ref_io_read_check(line, words, ~0ULL, next());
+    expect_clean();
+
+    begin("IoRead that returns a store made after its snoop", inclusive);
+    hyl_ref_io_watch();
+    modified_at(0, line, 0x800, 0x801);
+    io_commit(line, IO_READ, &once, 0x01, 1);
+    store(0, line, 0x802);
+    fill(words, 0x802);
+    hyl_ref_io_read_check(line, words, 0xffff0000ULL, next());
+    expect_fault("I/O read line");
+
+    begin("IoRead data that teaches the memory contents", inclusive);
+    hyl_ref_io_watch();
+    io_commit(line, IO_READ, NULL, 0x00, 0);
+    fill(words, 0x900);
+    hyl_ref_io_read_check(line, words, ~0ULL, next());
+    request(1, line, RS, 2, NULL, 0, G_E, 0x02, 1, 0, 0x900);
+    expect_clean();
+
+    begin("I/O read data with no IoRead committed", inclusive);
+    hyl_ref_io_watch();
+    fill(words, 0x900);
+    hyl_ref_io_read_check(line, words, ~0ULL, next());
+    expect_fault("committed IoRead");
+
+    begin("I/O write never committed", inclusive);
+    hyl_ref_io_watch();
+    fill(words, 0x910);
+    hyl_ref_io_write(line, words, 0x1, next());
+    hyl_ref_final();
+    expect_fault("end of test I/O write");
+}
+
 int main(void)
 {
     int build;
@@ -945,6 +1070,7 @@ int main(void)
         meetings(build);
         wrong_sequences(build);
         io_rows(build);
+        io_data_rows(build);
     }
     printf("%d checks, %d failed\n", checks, failures);
     if (failures || checks == 0) {

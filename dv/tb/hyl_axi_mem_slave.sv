@@ -57,6 +57,13 @@ module hyl_axi_mem_slave #(
   int     read_error_pct = 0;
   int     write_error_pct = 0;
 
+  // Directed controls. Read responses wait while hold_reads is set, except
+  // for release_reads of them, and a line in fail_next_read gets SLVERR once.
+  bit     hold_reads = 1'b0;
+  int     release_reads = 0;
+  bit     fail_next_read [longint];
+  longint read_order     [$];
+
   typedef struct {
     bit [`HYL_MEM_ID_W-1:0] id;
     longint                 line;
@@ -180,6 +187,12 @@ module hyl_axi_mem_slave #(
           read.resp = $urandom_range(1) ? RESP_SLVERR : RESP_DECERR;
           read_errors++;
         end
+        if (fail_next_read.exists(read.line)) begin
+          fail_next_read.delete(read.line);
+          read.resp = RESP_SLVERR;
+          read_errors++;
+        end
+        read_order.push_back(read.line);
         if (write_open.exists(read.line))
           fail($sformatf("read of line %0h while its write is outstanding", read.line));
         foreach (reads[k]) begin
@@ -237,10 +250,11 @@ module hyl_axi_mem_slave #(
         r_current.due = -1;
         s_rvalid <= 1'b0;
       end
-      if (r_current.due < 0) begin
+      if (r_current.due < 0 && (!hold_reads || release_reads > 0)) begin
         int k;
         k = pick(reads);
         if (k >= 0) begin
+          if (hold_reads) release_reads--;
           r_current = reads[k];
           reads.delete(k);
           s_rvalid <= 1'b1;

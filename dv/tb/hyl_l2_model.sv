@@ -54,6 +54,8 @@ package hyl_tb_pkg;
     int     drsp_depth;
     int     ddat_depth;
     int     max_outstanding;
+    bit     hold_evictions;
+    bit     hold_compacks;
   } l2_cfg_t;
 
   typedef struct {
@@ -68,6 +70,11 @@ package hyl_tb_pkg;
     longint snoops;
     longint snoops_on_invalid;
     longint snoops_on_m;
+    longint snoops_once;
+    longint once_on_m;
+    longint snoops_on_pinned;
+    longint upgrade_data;
+    longint writebacks;
     longint wb_buffer_hits;
     longint beats;
     longint last_latency;
@@ -81,6 +88,21 @@ package hyl_tb_pkg;
     longint first_credit_cycle;
     longint first_request_cycle;
   } l2_stat_t;
+
+  // One AXI burst of the I/O master, with data and strobes for writes only
+  typedef struct {
+    bit         write;
+    int         id;
+    longint     addr;
+    int         len;
+    int         size;
+    int         burst;
+    bit         lock;
+    bit         expect_error;
+    longint     serial;
+    bit [255:0] data[];
+    bit [31:0]  strb[];
+  } io_burst_t;
 
   l2_cfg_t  l2_cfg      [NUM_CORES];
   l2_stat_t l2_stat     [NUM_CORES];
@@ -158,6 +180,8 @@ package hyl_tb_pkg;
     l2_cfg[core].drsp_depth      = 4;
     l2_cfg[core].ddat_depth      = 8;
     l2_cfg[core].max_outstanding = NUM_TXIDS;
+    l2_cfg[core].hold_evictions  = 1'b0;
+    l2_cfg[core].hold_compacks   = 1'b0;
   endfunction
 
 endpackage
@@ -247,6 +271,9 @@ module hyl_l2_model #(
   bit [`HYL_UDAT_W-1:0]   udat_queue     [$];
   longint                 evict_list     [$];
   longint                 srsp_sent_at   [$];
+  bit [`HYL_URSP_W-1:0]   held_evictions [$];
+  bit [`HYL_UDAT_W-1:0]   held_beats     [$];
+  bit [`HYL_SRSP_W-1:0]   held_acks      [$];
 
   int                     outstanding;
   int                     req_credits;
@@ -392,6 +419,7 @@ module hyl_l2_model #(
     int state;
     int slice;
     bit [`HYL_UDAT_W-1:0] beat;
+    bit [`HYL_URSP_W-1:0] message;
     state = lines[line].state;
     if (state == ST_I) return 1'b1;
     if (lines[line].busy) return 1'b0;
@@ -402,7 +430,8 @@ module hyl_l2_model #(
     end
 
     slice = slice_of(line);
-    if (wb_buffer[slice].valid || ursp_out || ursp_credits == 0) return 1'b0;
+    if (wb_buffer[slice].valid) return 1'b0;
+    if (!l2_cfg[CORE_ID].hold_evictions && (ursp_out || ursp_credits == 0)) return 1'b0;
     if (drsp_reserved + 1 > l2_cfg[CORE_ID].drsp_depth) return 1'b0;
 
     wb_buffer[slice].valid = 1'b1;
@@ -412,12 +441,17 @@ module hyl_l2_model #(
     wb_buffer[slice].sent  = cycle + 1;
     lines[line].evicting   = 1'b1;
     drsp_reserved++;
-    ursp_credits--;
 
-    ursp_out = 1'b1;
-    ursp_out_flit = '0;
-    ursp_out_flit[`HYL_URSP_OP] = (state == ST_M) ? `HYL_URSP_WRITE_BACK : `HYL_URSP_EVICT_CLEAN;
-    ursp_out_flit[`HYL_URSP_LINE] = line[`HYL_LINE_W-1:0];
+    message = '0;
+    message[`HYL_URSP_OP] = (state == ST_M) ? `HYL_URSP_WRITE_BACK : `HYL_URSP_EVICT_CLEAN;
+    message[`HYL_URSP_LINE] = line[`HYL_LINE_W-1:0];
+    if (l2_cfg[CORE_ID].hold_evictions) begin
+      held_evictions.push_back(message);
+    end else begin
+      ursp_credits--;
+      ursp_out = 1'b1;
+      ursp_out_flit = message;
+    end
     if (state == ST_M) begin
       for (int b = 0; b < 2; b++) begin
         beat = '0;
@@ -425,11 +459,13 @@ module hyl_l2_model #(
         beat[`HYL_UDAT_SLICE] = slice[2:0];
         beat[`HYL_UDAT_BEAT] = b[0];
         beat[`HYL_UDAT_DATA] = lines[line].data[b*256+:256];
-        udat_queue.push_back(beat);
+        if (l2_cfg[CORE_ID].hold_evictions) held_beats.push_back(beat);
+        else udat_queue.push_back(beat);
       end
     end
 
     l2_stat[CORE_ID].evictions++;
+    if (state == ST_M) l2_stat[CORE_ID].writebacks++;
     trace(line, $sformatf("%s to slice %0d", (state == ST_M) ? "WriteBack" : "EvictClean", slice));
     ref_check(hyl_ref_evict(CORE_ID, line, (state == ST_M) ? 0 : 1, cycle));
     set_state(line, ST_I);
@@ -545,7 +581,8 @@ module hyl_l2_model #(
     ack[`HYL_SRSP_KIND] = `HYL_SRSP_COMP_ACK;
     ack[`HYL_SRSP_SLICE] = requests[txid].slice[2:0];
     ack[`HYL_SRSP_ENTRY] = requests[txid].entry[4:0];
-    srsp_queue.push_back(ack);
+    if (l2_cfg[CORE_ID].hold_compacks) held_acks.push_back(ack);
+    else srsp_queue.push_back(ack);
     lines[requests[txid].line].busy = 1'b0;
     requests[txid].valid = 1'b0;
     outstanding--;
@@ -573,6 +610,7 @@ module hyl_l2_model #(
     if (requests[txid].opcode == `HYL_REQ_UPGRADE && state != ST_I)
       tb_error($sformatf("core %0d line %0h: data for an Upgrade while the copy is still %0d",
                          CORE_ID, line, state));
+    if (requests[txid].opcode == `HYL_REQ_UPGRADE) l2_stat[CORE_ID].upgrade_data++;
 
     l2_stat[CORE_ID].grants++;
     l2_stat[CORE_ID].request_cycles += cycle - requests[txid].sent;
@@ -686,6 +724,12 @@ module hyl_l2_model #(
     data  = 1'b0;
     dirty = 1'b0;
     l2_stat[CORE_ID].snoops++;
+    if (opcode == `HYL_SNP_ONCE) l2_stat[CORE_ID].snoops_once++;
+    if (opcode == `HYL_SNP_ONCE && state == ST_M) l2_stat[CORE_ID].once_on_m++;
+    foreach (requests[t]) begin
+      if (requests[t].valid && requests[t].line == line && requests[t].opcode == `HYL_REQ_UPGRADE)
+        l2_stat[CORE_ID].snoops_on_pinned++;
+    end
     if (slice != slice_of(line))
       tb_error($sformatf("core %0d: snoop of line %0h from slice %0d, home is %0d", CORE_ID, line,
                          slice, slice_of(line)));
@@ -819,6 +863,9 @@ module hyl_l2_model #(
     udat_queue.delete();
     evict_list.delete();
     srsp_sent_at.delete();
+    held_evictions.delete();
+    held_beats.delete();
+    held_acks.delete();
     outstanding       = 0;
     req_credits       = 0;
     ursp_credits      = 0;
@@ -950,6 +997,20 @@ module hyl_l2_model #(
         end
       end
 
+      // Held evictions and CompAcks leave once released, in order
+      if (!l2_cfg[CORE_ID].hold_compacks)
+        while (held_acks.size() > 0) srsp_queue.push_back(held_acks.pop_front());
+      if (!l2_cfg[CORE_ID].hold_evictions && held_evictions.size() > 0 && !ursp_out &&
+          ursp_credits > 0) begin
+        ursp_out = 1'b1;
+        ursp_out_flit = held_evictions.pop_front();
+        ursp_credits--;
+        if (ursp_out_flit[`HYL_URSP_OP] == `HYL_URSP_WRITE_BACK) begin
+          udat_queue.push_back(held_beats.pop_front());
+          udat_queue.push_back(held_beats.pop_front());
+        end
+      end
+
       // Directed operations first, random traffic when none are queued
       if (op_delay > 0) begin
         op_delay--;
@@ -1003,7 +1064,7 @@ module hyl_l2_model #(
       l2_idle[CORE_ID] = l2_ops[CORE_ID].size() == 0 && op_delay == 0 && outstanding == 0 &&
           evict_list.size() == 0 && !wb_pending() && srsp_queue.size() == 0 &&
           udat_queue.size() == 0 && snp_buffer.size() == 0 && drsp_buffer.size() == 0 &&
-          ddat_buffer.size() == 0;
+          ddat_buffer.size() == 0 && held_acks.size() == 0 && held_evictions.size() == 0;
     end
   end
 

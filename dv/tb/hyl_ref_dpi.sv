@@ -102,6 +102,23 @@ package hyl_ref_dpi;
     input longint cycle
   );
 
+  // I/O port
+  import "DPI-C" function void hyl_ref_io_watch();
+
+  import "DPI-C" function int hyl_ref_io_write(
+    input longint line,
+    input bit [511:0] data,
+    input longint strobe,
+    input longint cycle
+  );
+
+  import "DPI-C" function int hyl_ref_io_read_check(
+    input longint line,
+    input bit [511:0] data,
+    input longint lanes,
+    input longint cycle
+  );
+
   // End of test
   import "DPI-C" function int hyl_ref_final();
 

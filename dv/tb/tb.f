@@ -6,6 +6,7 @@ dv/tb/hyl_ref_dpi.sv
 dv/tb/hyl_commit_mon.sv
 dv/tb/hyl_l2_model.sv
 dv/tb/hyl_axi_mem_slave.sv
+dv/tb/hyl_axi_io_master.sv
 dv/tb/tb_top.sv
 dv/checkers/hyl_apb_regs_chk.sv
 dv/checkers/hyl_axi_mem_port_chk.sv
