@@ -51,8 +51,10 @@ module hyl_fabric_match #(
       assign dest_ok[d] = !dest_busy_reg[d] && (credit_reg[d*CREDIT_W+:CREDIT_W] >= LINE_CREDITS);
 
       for (s = 0; s < `HYL_NUM_SLICES; s = s + 1) begin : g_request
-        assign request[s] = s_ddat_req[s*`HYL_NUM_AGENTS+d] && !go_reg[s] && dest_ok[d];
-        assign grant_by_slice[s*`HYL_NUM_AGENTS+d] = grant_by_dest[d*`HYL_NUM_SLICES+s];
+        // A resting slice still holds the grant pointer, so the pointer can
+        // never pass over a waiting slice; its grant is dropped that cycle.
+        assign request[s] = s_ddat_req[s*`HYL_NUM_AGENTS+d] && dest_ok[d];
+        assign grant_by_slice[s*`HYL_NUM_AGENTS+d] = grant_by_dest[d*`HYL_NUM_SLICES+s] && !go_reg[s];
         assign accept_by_dest[d*`HYL_NUM_SLICES+s] = accept_by_slice[s*`HYL_NUM_AGENTS+d];
       end
 
