@@ -130,7 +130,7 @@ coverage:
 	@echo "coverage: not set up yet"; exit 1
 
 formal:
-	@echo "formal: not set up yet"; exit 1
+	$(MAKE) -C formal BUILD_DIR=$(abspath $(BUILD_DIR))/formal
 
 clean:
 	rm -rf $(BUILD_DIR) obj_dir

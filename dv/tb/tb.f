@@ -22,3 +22,12 @@ dv/checkers/hyl_rr_arb_chk.sv
 dv/checkers/hyl_snoop_filter_chk.sv
 dv/checkers/hyl_tag_pipe_chk.sv
 dv/checkers/hyl_tracker_chk.sv
+
+dv/checkers/hyl_fifo_fv_chk.sv
+dv/checkers/hyl_rr_arb_fv_chk.sv
+dv/checkers/hyl_fabric_ingress_fv_chk.sv
+dv/checkers/hyl_fabric_fv_chk.sv
+dv/checkers/hyl_mem_handler_fv_chk.sv
+dv/checkers/hyl_io_order_fv_chk.sv
+dv/checkers/hyl_io_bursts_fv_chk.sv
+dv/checkers/hyl_io_read_fv_chk.sv

@@ -12,3 +12,8 @@ dv/checkers/hyl_rr_arb_chk.sv
 dv/checkers/hyl_fabric_ingress_chk.sv
 dv/checkers/hyl_fabric_chk.sv
 dv/unit/fabric/tb_fabric.sv
+
+dv/checkers/hyl_fifo_fv_chk.sv
+dv/checkers/hyl_rr_arb_fv_chk.sv
+dv/checkers/hyl_fabric_ingress_fv_chk.sv
+dv/checkers/hyl_fabric_fv_chk.sv

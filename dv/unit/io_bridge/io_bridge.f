@@ -11,3 +11,9 @@ dv/checkers/hyl_fifo_chk.sv
 dv/checkers/hyl_rr_arb_chk.sv
 dv/checkers/hyl_io_bridge_chk.sv
 dv/unit/io_bridge/tb_io_bridge.sv
+
+dv/checkers/hyl_fifo_fv_chk.sv
+dv/checkers/hyl_rr_arb_fv_chk.sv
+dv/checkers/hyl_io_order_fv_chk.sv
+dv/checkers/hyl_io_bursts_fv_chk.sv
+dv/checkers/hyl_io_read_fv_chk.sv

@@ -8,3 +8,7 @@ dv/checkers/hyl_rr_arb_chk.sv
 dv/checkers/hyl_mem_handler_chk.sv
 dv/checkers/hyl_axi_mem_port_chk.sv
 dv/unit/mem_handler/tb_mem_handler.sv
+
+dv/checkers/hyl_fifo_fv_chk.sv
+dv/checkers/hyl_rr_arb_fv_chk.sv
+dv/checkers/hyl_mem_handler_fv_chk.sv

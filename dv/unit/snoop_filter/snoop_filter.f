@@ -22,3 +22,5 @@ rtl/common/hyl_sram_sp.v
 rtl/slice/hyl_snoop_filter.v
 dv/checkers/hyl_snoop_filter_chk.sv
 dv/unit/snoop_filter/tb_snoop_filter.sv
+
+dv/checkers/hyl_snoop_filter_fv_chk.sv

@@ -39,3 +39,7 @@ dv/checkers/hyl_tracker_chk.sv
 dv/checkers/hyl_tag_pipe_chk.sv
 dv/checkers/hyl_coh_engine_chk.sv
 dv/unit/tracker/tb_tracker.sv
+
+dv/checkers/hyl_fifo_fv_chk.sv
+dv/checkers/hyl_rr_arb_fv_chk.sv
+dv/checkers/hyl_mem_handler_fv_chk.sv

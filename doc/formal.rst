@@ -1,0 +1,269 @@
+Formal proofs
+=============
+
+We prove with SymbiYosys the properties that random simulation is least
+likely to break: ordering, nothing lost or duplicated, credit and buffer
+limits, exclusive choices and bounded waits. Each proof has a harness in
+``formal/`` (``<unit>_fv.sv``) that instantiates the unit, models its
+neighbours by their contracts with assumptions, and states the properties as
+immediate assertions. ``make -C formal`` runs every task of every ``.sby`` file
+in ``build/formal`` (``BUILD_DIR`` moves it), two at a time, and prints one line
+per task. A task that fails, finds no answer or runs out of time is a failure,
+and the make exits non-zero.
+
+How the proofs are built
+------------------------
+
+Reset is forced in the first cycle and can be asked for again at any cycle,
+so every property also holds across a reset in mid-traffic. Registers that
+are not reset start from any value.
+
+Data is followed in two ways. The FIFO and the ingress queue follow one
+tracked word, picked by the environment at any write: the harness counts the
+words ahead of it and checks the word when that count runs out. The fabric
+and the I/O read path have the sender number its messages in a field that
+the unit does not read (txid or entry upstream, ARID[4:0] on the I/O read
+port). Three or five bits are enough because fewer messages than that are
+ever in flight, so any loss, copy or swap shows up as a wrong number.
+
+Most proofs are unbounded. The small ones go to ``abc pdr``. The larger ones
+use k-induction (``smtbmc`` with bitwuzla, k = 1) together with helper
+invariants, named ``h_*``, that tie the harness's own bookkeeping to the
+unit's registers (for example, the credits an agent holds, its queued flits
+and the credits owed to it always add up to the queue depth). The helpers are
+assertions like the others, so they are proved and not assumed. A ``*_cover``
+task shows that the interesting cases are reached, for example a tracked flit
+delivered behind another one, or 28 memory reads outstanding.
+
+Sizes
+-----
+
+The fabric, the match and the I/O read path are fixed by the shared
+definitions (nine agents, eight slices, 16 read slots), so they are proved at
+full width. Queue depths and pool sizes that are parameters are proved at the
+sizes below.
+
+==================  ===============================================================
+Unit                Sizes proved
+==================  ===============================================================
+hyl_fifo            DEPTH 1, 2, 3, 4 and 8, WIDTH 4
+hyl_rr_arb          N 4, 9 and 16
+hyl_fabric_ingress  DEPTH 2 and 4, WIDTH 4
+hyl_fabric          every upstream class at a queue depth of 2
+hyl_fabric_match    CREDIT_W 6, LATENCY 3, destinations of 4 data credits
+hyl_mem_handler     as built (8 writeback entries, 24 pending writes, 28 reads)
+hyl_io_order        4 entries with 2-bit IDs, 8 entries with 3-bit IDs
+hyl_io_bursts       4 bursts, 8-bit IDs
+hyl_io_read         as built
+hyl_snoop_filter    SET_W 3 and 4, 12 ways
+==================  ===============================================================
+
+The fabric's shipped depths are 4 for requests, snoop responses and data.
+The ingress queue itself is proved at depth 4, and the fabric proof adds the
+routing, the slice arbiters and the slice input registers at depth 2, where
+it runs in under a minute per class. In the fabric proof the tracked flit is
+compared on its low 64 bits, which is the whole flit except for data beats.
+The fabric treats a flit as an opaque vector, so the other bits take the same
+path.
+
+Properties
+----------
+
+The simulation twin of every property is a concurrent assertion in a bound
+checker under ``dv/checkers/``. Where the designers' checker already held it,
+it is named below, and the others are in the ``*_fv_chk.sv`` checkers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 44 20 20
+
+   * - Unit
+     - Property
+     - Harness assertion
+     - Simulation twin
+   * - hyl_fifo
+     - Words leave in the order they came, none lost or doubled
+     - ``a_order``, ``a_valid``
+     - ``hyl_fifo_fv_chk.a_data_order``, ``a_no_drop``
+   * - hyl_fifo
+     - count, m_valid and s_ready follow the occupancy
+     - ``a_count``, ``a_ready``
+     - ``hyl_fifo_chk.a_count_step``, ``a_ready_matches_count``
+   * - hyl_rr_arb
+     - Grant one-hot, only to requesters, never idle with a request
+     - ``a_grant_*``
+     - ``hyl_rr_arb_chk.a_grant_*``
+   * - hyl_rr_arb
+     - A requester that stays up has its grant taken before N - 1 grants to
+       others are taken
+     - ``a_bounded_wait``
+     - ``hyl_rr_arb_fv_chk.a_taken_within_n``
+   * - hyl_fabric_ingress
+     - The agent's credits plus its queued flits never exceed the depth, no
+       credit before init, every owed credit goes back at once
+     - ``a_credits_within_depth``, ``a_credit_*``
+     - ``hyl_fabric_ingress_fv_chk``, ``hyl_fabric_ingress_chk``
+   * - hyl_fabric_ingress
+     - No flit dropped, flits reach the head whole and in order
+     - ``a_no_drop``, ``a_order``
+     - ``hyl_fabric_ingress_fv_chk.a_no_drop``, ``a_order``
+   * - hyl_fabric
+     - Per class, every flit from an agent reaches its slice once, unchanged
+       and in order, and only agents deliver
+     - ``a_order``, ``a_nothing_invented``, ``a_flit_intact``, ``a_known_source``
+     - ``hyl_fabric_fv_chk.a_delivered_in_order``
+   * - hyl_fabric
+     - No class waits on another: a free slice input takes a waiting head of
+       its class in the next cycle, whatever the other classes do
+     - ``a_advance``
+     - ``hyl_fabric_chk.a_no_cross_class_blocking``
+   * - hyl_fabric
+     - Agents never hold more credits than the queue depth
+     - ``a_credits_within_depth``
+     - ``hyl_fabric_chk.a_up_credit_within_depth``
+   * - hyl_fabric_match
+     - A destination is matched to at most one slice at a time and never
+       without two data credits, and gets exactly the two beats the slice
+       sent, from that slice only
+     - ``a_one_slice``, ``a_two_credits``, ``a_beat_*``
+     - ``hyl_fabric_fv_chk.a_two_credits``, ``a_beat_intact``
+   * - hyl_fabric_match
+     - A match follows a request and names a real destination
+     - ``a_requested``, ``a_known_dest``
+     - ``hyl_fabric_chk.a_go_requested``, ``a_go_agent_valid``
+   * - hyl_mem_handler
+     - A read is neither taken nor issued for a line with a write buffered or
+       pending
+     - ``a_read_*_after_write``
+     - ``hyl_mem_handler_chk.a_no_read_of_written_line``,
+       ``hyl_mem_handler_fv_chk.a_read_issued_after_write``
+   * - hyl_mem_handler
+     - A second write of a line waits for the first one's response, writes
+       leave in send order with a free pending index
+     - ``a_write_*``
+     - ``hyl_mem_handler_chk.a_no_second_write``, ``a_write_in_order``,
+       ``a_write_index``
+   * - hyl_mem_handler
+     - At most 28 reads outstanding, at the tracker and at the port
+     - ``a_reads_within_limit``, ``a_issued_within_limit``
+     - ``hyl_mem_handler_chk.a_read_limit``,
+       ``hyl_mem_handler_fv_chk.a_issued_within_limit``
+   * - hyl_mem_handler
+     - Every writeback entry is allocated free and freed exactly once, by a
+       cancel or by its write
+     - ``a_alloc_*``, ``a_written_was_sent``, ``a_idle``
+     - ``hyl_mem_handler_chk.a_alloc_free``, ``a_idle``,
+       ``hyl_mem_handler_fv_chk.a_alloc_ready``
+   * - hyl_io_order
+     - The head of an ID is its oldest entry
+     - ``a_head_is_oldest``, ``a_member``, ``a_id``
+     - ``hyl_io_order_fv_chk``
+   * - hyl_io_bursts
+     - B once per burst, after its data and every IoDone, in start order per
+       ID, SLVERR when the burst failed
+     - ``a_b_*``
+     - ``hyl_io_bursts_fv_chk``
+   * - hyl_io_read
+     - R bursts in AR order, each with its own ID, AxLEN + 1 beats and RLAST
+       on the last
+     - ``a_r_*``
+     - ``hyl_io_read_fv_chk``
+   * - hyl_snoop_filter
+     - The victim is never a way that was locked at the lookup, and there is
+       one whenever a way was not
+     - ``a_victim_*``, ``a_free_is_victim``
+     - ``hyl_snoop_filter_fv_chk``
+
+Assumptions
+-----------
+
+Each harness assumes only what the neighbouring unit promises:
+
+- Agents send only with a credit, and numbered flits carry their numbers.
+- Slices put beat 0 of a matched line on their port exactly LATENCY cycles
+  after the go and beat 1 in the next cycle, and destinations return a credit
+  only for a free buffer slot.
+- The tracker sends and cancels only reserved writeback entries, and sends no
+  writeback of a line whose memory read waits in the handler. The memory port
+  answers only reads and writes it has.
+- The callers of ``hyl_io_order`` release only heads and allocate free
+  entries. The write side of the bridge starts line operations of a burst only
+  while its data comes in and ends only operations it started.
+- The tag pipeline keeps the snoop filter's bank and range rules.
+
+The bound checkers check the same promises in simulation where they can
+(``hyl_io_order_fv_chk.a_release_head``, ``hyl_mem_handler_chk.a_send_reserved``).
+
+Results
+-------
+
+The times below were measured by one run of ``make -C formal`` on two cores
+(5 min 36 s for the whole set). The cover tasks show reachability within the
+depth given.
+
+==================  ============  ==============================  ===============  ==================  ======  =======
+Unit                Task          Properties                      Engine           Kind                Result  Time
+==================  ============  ==============================  ===============  ==================  ======  =======
+hyl_fifo            depth1        order, no loss, count           abc pdr          unbounded           pass    2.1 s
+hyl_fifo            depth2        order, no loss, count           abc pdr          unbounded           pass    2.8 s
+hyl_fifo            depth3        order, no loss, count           abc pdr          unbounded           pass    3.3 s
+hyl_fifo            depth4        order, no loss, count           abc pdr          unbounded           pass    7.0 s
+hyl_fifo            depth8        order, no loss, count           abc pdr          unbounded           pass    25.6 s
+hyl_rr_arb          n4            grants, bounded wait            abc pdr          unbounded           pass    0.6 s
+hyl_rr_arb          n9            grants, bounded wait            abc pdr          unbounded           pass    0.9 s
+hyl_rr_arb          n16           grants, bounded wait            abc pdr          unbounded           pass    2.2 s
+hyl_rr_arb          n9_cover      longest wait reached            smtbmc yices     cover, depth 12     pass    1.1 s
+hyl_fabric_ingress  depth2        credits, no drop, order         abc pdr          unbounded           pass    0.8 s
+hyl_fabric_ingress  depth4        credits, no drop, order         abc pdr          unbounded           pass    2.6 s
+hyl_fabric_ingress  depth4_cover  full queue drained in order     smtbmc yices     cover, depth 16     pass    0.6 s
+hyl_fabric          req           order, credits, no blocking     smtbmc bitwuzla  unbounded, k = 1    pass    34.0 s
+hyl_fabric          ursp          order, credits, no blocking     smtbmc bitwuzla  unbounded, k = 1    pass    32.6 s
+hyl_fabric          srsp          order, credits, no blocking     smtbmc bitwuzla  unbounded, k = 1    pass    22.4 s
+hyl_fabric          udat          order, credits, no blocking     smtbmc bitwuzla  unbounded, k = 1    pass    46.9 s
+hyl_fabric          req_cover     tracked flit behind another     smtbmc bitwuzla  cover, depth 12     pass    15.1 s
+hyl_fabric_match    safety        credits, one slice, beats       smtbmc bitwuzla  unbounded, k = 1    pass    51.4 s
+hyl_fabric_match    progress      matched within 32 cycles        smtbmc bitwuzla  bounded, depth 40   fail    102.3 s
+hyl_fabric_match    reach         back-to-back lines, long wait   smtbmc yices     cover, depth 20     pass    10.7 s
+hyl_mem_handler     safety        ordering, limits, entries       smtbmc bitwuzla  unbounded, k = 1    pass    45.0 s
+hyl_mem_handler     reach         write behind write, 28 reads    smtbmc yices     cover, depth 60     pass    87.8 s
+hyl_io_order        e4            head is oldest of its ID        smtbmc bitwuzla  unbounded, k = 1    pass    2.0 s
+hyl_io_order        e8            head is oldest of its ID        smtbmc bitwuzla  unbounded, k = 1    pass    16.0 s
+hyl_io_order        e4_cover      three deep on one ID            smtbmc yices     cover, depth 12     pass    1.3 s
+hyl_io_bursts       b4            B once, after done, per-ID      smtbmc bitwuzla  unbounded, k = 1    pass    3.1 s
+hyl_io_bursts       b4_cover      second B of one ID              smtbmc yices     cover, depth 16     pass    2.0 s
+hyl_io_read         order         R order, RID, RLAST             smtbmc bitwuzla  unbounded, k = 1    pass    89.4 s
+hyl_io_read         order_cover   second burst out                smtbmc yices     cover, depth 12     pass    2.0 s
+hyl_snoop_filter    set3          victim never locked             smtbmc bitwuzla  unbounded, k = 1    pass    2.3 s
+hyl_snoop_filter    set4          victim never locked             smtbmc bitwuzla  unbounded, k = 1    pass    2.2 s
+hyl_snoop_filter    set3_cover    last unlocked way chosen        smtbmc yices     cover, depth 24     pass    2.4 s
+==================  ============  ==============================  ===============  ==================  ======  =======
+
+Read-data progress
+------------------
+
+The progress task of the match fails. It lets every slice keep each request
+until it is matched, lets the destinations return credits as soon as a beat
+has arrived (four credits each), and checks that a slice asking for one
+destination is matched within one round of the eight slices at four cycles
+per line (32 cycles). The check fails at step 33, and a longer run found a
+wait of 48 cycles. In the trace we looked at, the destination grants the
+waiting slice while another destination grants it too, and the slice accepts
+the other one. In the next cycle the slice rests after that match, so its
+request is masked, the destination grants the next slice and, once that
+grant is accepted, moves its pointer past the waiting slice. The pointer of
+iSLIP is meant to stay on a slice until the slice accepts, which is what
+bounds the wait, and the rest cycle lets it pass over. The specification
+gives no bound for this wait, so the task stays in the suite with the bound
+above until one is set. A trace can be written by running the task with
+``vcd on``, which takes about ten minutes for this model.
+
+What is not proved
+------------------
+
+- The fabric's slice input arbiters give each waiting queue head its turn
+  within eight other grants (the ``hyl_rr_arb`` proof at N 9), but the
+  fabric proof itself checks only the next-cycle step, not the wait.
+- The I/O write path is proved through its order block and its burst
+  tracker, not end to end from AW to B.
+- The snoop filter proof covers the victim choice only. Its hit, presence
+  and NRU contents are left to the unit test.

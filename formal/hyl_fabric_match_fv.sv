@@ -1,0 +1,339 @@
+// Formal harness for the read-data match and crossbar (hyl_fabric_match and
+// hyl_fabric_ddat, wired as in hyl_fabric), with slices that keep their beat
+// timing and destinations that keep the credit rules
+`include "hyl_defs.vh"
+
+module hyl_fabric_match_fv #(
+    parameter CREDIT_W = 6,
+    parameter LATENCY = 3,
+    parameter DEST_DEPTH = 4,
+    parameter PROGRESS = 0
+) (
+    input logic                                       clk,
+    input logic                                       reset_request,
+    input logic [`HYL_NUM_SLICES*`HYL_NUM_AGENTS-1:0] s_ddat_req,
+    input logic [                `HYL_NUM_AGENTS-1:0] dest_credit,
+    input logic [                `HYL_NUM_AGENTS-1:0] dest_drain,
+    input logic [    `HYL_NUM_SLICES*`HYL_DDAT_W-1:0] s_ddat_flit
+);
+
+  localparam NA = `HYL_NUM_AGENTS;
+  localparam NS = `HYL_NUM_SLICES;
+  localparam AW = `HYL_AGENT_W;
+  localparam DW = `HYL_DDAT_W;
+  localparam HISTORY = LATENCY + 2;
+  localparam COUNT_W = 8;
+  localparam WAIT_W = 7;
+
+  // A slice that keeps asking for one destination should be matched within
+  // one round of the eight slices at that destination, at four cycles per
+  // line for a destination of four credits that returns them at once
+  localparam [WAIT_W-1:0] BOUND = 4 * NS;
+  localparam [WAIT_W-1:0] LONG_WAIT = 8;
+
+  // Reset in the first cycle and whenever the environment asks for it
+  logic started_reg = 1'b0;
+  wire  rst = !started_reg || reset_request;
+
+  always_ff @(posedge clk) begin
+    started_reg <= 1'b1;
+  end
+
+  wire [NS-1:0] go;
+  wire [NS*AW-1:0] go_agent;
+  wire [NA-1:0] m_ddat_valid;
+  wire [NA*DW-1:0] m_ddat_flit;
+  logic [NS-1:0] s_ddat_valid;
+  logic [NA-1:0] m_ddat_credit;
+
+  hyl_fabric_match #(
+      .CREDIT_W(CREDIT_W)
+  ) dut_match (
+      .clk            (clk),
+      .rst            (rst),
+      .s_ddat_req     (s_ddat_req),
+      .s_ddat_go      (go),
+      .s_ddat_go_agent(go_agent),
+      .m_ddat_credit  (m_ddat_credit)
+  );
+
+  hyl_fabric_ddat #(
+      .LATENCY(LATENCY)
+  ) dut_ddat (
+      .clk         (clk),
+      .rst         (rst),
+      .go          (go),
+      .go_agent    (go_agent),
+      .s_ddat_valid(s_ddat_valid),
+      .s_ddat_flit (s_ddat_flit),
+      .m_ddat_valid(m_ddat_valid),
+      .m_ddat_flit (m_ddat_flit)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Slices send beat 0 exactly LATENCY cycles after their go, and beat 1 next
+
+  logic [NS-1:0] go_history_reg[0:HISTORY-1];
+  logic [AW-1:0] agent_history_reg[0:HISTORY-1][0:NS-1];
+  logic [NS*DW-1:0] flit_before_reg;
+  integer step;
+  integer slice;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      for (step = 0; step < HISTORY; step = step + 1) begin
+        go_history_reg[step] <= '0;
+      end
+    end else begin
+      go_history_reg[0] <= go;
+      for (step = 1; step < HISTORY; step = step + 1) begin
+        go_history_reg[step] <= go_history_reg[step-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (slice = 0; slice < NS; slice = slice + 1) begin
+      agent_history_reg[0][slice] <= go_agent[slice*AW+:AW];
+      for (step = 1; step < HISTORY; step = step + 1) begin
+        agent_history_reg[step][slice] <= agent_history_reg[step-1][slice];
+      end
+    end
+    flit_before_reg <= s_ddat_flit;
+  end
+
+  // Entry j of the history holds the go of j + 1 cycles ago
+  always_comb begin
+    s_ddat_valid = go_history_reg[LATENCY-1] | go_history_reg[LATENCY];
+  end
+
+  // While progress is checked (PROGRESS = 1), the other properties are left to
+  // the safety proof, which keeps the beat data out of the progress run
+
+  // ---------------------------------------------------------------------------
+  // Destinations: credits for free buffer slots only, and a buffer that
+  // empties at the destination's own pace (at once while progress is checked)
+
+  logic [COUNT_W-1:0] held_reg[0:NA-1];
+  logic [COUNT_W-1:0] buffered_reg[0:NA-1];
+  logic [COUNT_W-1:0] uncredited_reg[0:NA-1];
+  logic [NA-1:0] drain;
+
+  genvar d;
+  genvar s;
+  generate
+    for (d = 0; d < NA; d = d + 1) begin : g_dest
+      logic [NS-1:0] go_here;
+      logic [NS-1:0] beat_from;
+
+      for (s = 0; s < NS; s = s + 1) begin : g_slice
+        assign go_here[s] = go[s] && (go_agent[s*AW+:AW] == d);
+
+        // The destination receives the beat that slice s sent one cycle ago
+        assign beat_from[s] = (go_history_reg[LATENCY][s] && (agent_history_reg[LATENCY][s] == d)) ||
+            (go_history_reg[LATENCY+1][s] && (agent_history_reg[LATENCY+1][s] == d));
+      end
+
+      wire matched = |go_here;
+
+      if (PROGRESS) begin : g_prompt
+        assign m_ddat_credit[d] = uncredited_reg[d] != '0;
+        assign drain[d] = buffered_reg[d] != '0;
+      end else begin : g_free
+        assign m_ddat_credit[d] = dest_credit[d];
+        assign drain[d] = dest_drain[d];
+      end
+
+      // Credits the match holds for the destination, by our own count
+      always_ff @(posedge clk) begin
+        if (rst) begin
+          held_reg[d]       <= '0;
+          buffered_reg[d]   <= '0;
+          uncredited_reg[d] <= DEST_DEPTH;
+        end else begin
+          held_reg[d] <= held_reg[d] + m_ddat_credit[d] - {matched, 1'b0};
+          buffered_reg[d] <= buffered_reg[d] + m_ddat_valid[d] - drain[d];
+          uncredited_reg[d] <= uncredited_reg[d] - m_ddat_credit[d] + drain[d];
+        end
+      end
+
+      always_comb begin
+        if (!rst) begin
+          assume (!dest_credit[d] || (uncredited_reg[d] != '0));
+          assume (!dest_drain[d] || (buffered_reg[d] != '0));
+        end
+      end
+
+      // Flit the destination must see now
+      logic [DW-1:0] expected_flit;
+      integer source;
+
+      always_comb begin
+        expected_flit = '0;
+        for (source = 0; source < NS; source = source + 1) begin
+          if (beat_from[source]) begin
+            expected_flit = flit_before_reg[source*DW+:DW];
+          end
+        end
+      end
+
+      // Helpers: the match's own count, its busy flag, and every credit of the
+      // destination accounted for
+      logic [COUNT_W-1:0] in_flight;
+      logic [HISTORY:0] line_at_age;
+      logic [HISTORY:0] lines_clash;
+      integer age;
+
+      always_comb begin
+        in_flight   = '0;
+        line_at_age = {{HISTORY{1'b0}}, matched};
+        lines_clash = '0;
+        for (age = 0; age <= LATENCY + 1; age = age + 1) begin
+          for (source = 0; source < NS; source = source + 1) begin
+            if (go_history_reg[age][source] && (agent_history_reg[age][source] == d)) begin
+              in_flight = in_flight + ((age == LATENCY + 1) ? 1 : 2);
+              lines_clash[age+1] = lines_clash[age+1] | line_at_age[age+1];
+              line_at_age[age+1] = 1'b1;
+            end
+          end
+        end
+      end
+
+      wire [ COUNT_W-1:0] total = held_reg[d] + buffered_reg[d] + uncredited_reg[d] + in_flight;
+      wire [CREDIT_W-1:0] match_credits = dut_match.credit_reg[d*CREDIT_W+:CREDIT_W];
+
+      always_comb begin
+        if (!rst && !PROGRESS) begin
+          h_credits :
+          assert ({{(COUNT_W - CREDIT_W) {1'b0}}, match_credits} == held_reg[d] - {matched, 1'b0});
+          h_busy : assert (dut_match.dest_busy_reg[d] == matched);
+          h_total : assert (total == DEST_DEPTH);
+          h_one_line_per_age : assert (lines_clash == '0);
+          h_in_range : assert ((uncredited_reg[d] <= DEST_DEPTH) && (in_flight <= DEST_DEPTH));
+          h_lines_apart : assert ((line_at_age & (line_at_age >> 1)) == '0);
+        end
+      end
+
+      always_comb begin
+        if (!rst && !PROGRESS) begin
+          a_one_slice : assert ((go_here & (go_here - 1'b1)) == '0);
+          a_two_credits : assert (!matched || (held_reg[d] >= 2));
+          a_credits_in_range : assert (held_reg[d] <= DEST_DEPTH);
+          a_buffer_in_range : assert (buffered_reg[d] <= DEST_DEPTH);
+          a_beats_from_one_slice : assert ((beat_from & (beat_from - 1'b1)) == '0);
+          a_beat_when_matched : assert (m_ddat_valid[d] == (|beat_from));
+          a_beat_intact : assert (!m_ddat_valid[d] || (m_ddat_flit[d*DW+:DW] == expected_flit));
+        end
+      end
+    end
+  endgenerate
+
+  // Helpers: the crossbar's route pipeline matches the history
+  genvar stage;
+  generate
+    for (s = 0; s < NS; s = s + 1) begin : g_route
+      for (stage = 0; stage <= LATENCY; stage = stage + 1) begin : g_stage
+        wire route_valid = dut_ddat.route_valid_reg[s*(LATENCY+1)+stage];
+        wire [AW-1:0] route_agent = dut_ddat.route_agent_reg[(s*(LATENCY+1)+stage)*AW+:AW];
+
+        if (stage < LATENCY) begin : g_rest
+          always_comb begin
+            if (!rst && !PROGRESS) begin
+              h_slice_rests :
+              assert (!(go_history_reg[stage][s] && go_history_reg[stage+1][s]) && !(go[s] && go_history_reg[0][s]));
+            end
+          end
+        end
+
+        always_comb begin
+          if (!rst && !PROGRESS) begin
+            h_route_valid : assert (route_valid == go_history_reg[stage][s]);
+            h_route_agent : assert (!route_valid || (route_agent == agent_history_reg[stage][s]));
+          end
+        end
+      end
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
+  // Matches follow requests, and name a real destination
+
+  logic [NS*NA-1:0] req_before_reg;
+
+  always_ff @(posedge clk) begin
+    req_before_reg <= s_ddat_req;
+  end
+
+  generate
+    for (s = 0; s < NS; s = s + 1) begin : g_request
+      wire [AW-1:0] agent = go_agent[s*AW+:AW];
+
+      always_comb begin
+        if (!rst && !PROGRESS && go[s]) begin
+          a_known_dest : assert (agent < NA);
+          a_requested : assert (req_before_reg[s*NA+agent]);
+        end
+      end
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
+  // A slice that asks for a destination keeps asking until it is matched to
+  // it, and is matched in time
+
+  logic [NS*NA-1:0] asking_reg;
+  logic [NS*NA-1:0] matched_now;
+
+  always_comb begin
+    matched_now = '0;
+    for (slice = 0; slice < NS; slice = slice + 1) begin
+      if (go[slice] && (go_agent[slice*AW+:AW] < NA)) begin
+        matched_now[slice*NA+go_agent[slice*AW+:AW]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      asking_reg <= '0;
+    end else begin
+      asking_reg <= s_ddat_req & ~matched_now;
+    end
+  end
+
+  logic [`HYL_SLICE_W-1:0] watched_slice_reg;
+  logic [AW-1:0] watched_dest_reg;
+  logic [WAIT_W-1:0] wait_reg;
+
+  always_ff @(posedge clk) begin
+    watched_slice_reg <= watched_slice_reg;
+    watched_dest_reg  <= watched_dest_reg;
+  end
+
+  wire watched_req = s_ddat_req[watched_slice_reg*NA+watched_dest_reg];
+  wire watched_go = go[watched_slice_reg] && (go_agent[watched_slice_reg*AW+:AW] == watched_dest_reg);
+
+  always_ff @(posedge clk) begin
+    if (rst || !watched_req || watched_go) begin
+      wait_reg <= '0;
+    end else if (wait_reg != {WAIT_W{1'b1}}) begin
+      wait_reg <= wait_reg + 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (!rst && PROGRESS) begin
+      assume ((asking_reg & ~s_ddat_req) == '0);
+      assume (watched_dest_reg < NA);
+      a_matched_in_time : assert (wait_reg < BOUND);
+    end
+  end
+
+  always_comb begin
+    if (!rst) begin
+      c_back_to_back : cover (m_ddat_valid[0] && (&go_history_reg[LATENCY+1][1:0]));
+      c_long_wait : cover (watched_go && (wait_reg > LONG_WAIT));
+    end
+  end
+
+endmodule

@@ -1,0 +1,25 @@
+[tasks]
+safety prove
+reach cover
+
+[options]
+prove: mode prove
+prove: depth 1
+cover: mode cover
+cover: depth 60
+timeout 600
+
+[engines]
+prove: smtbmc bitwuzla
+cover: smtbmc yices
+
+[script]
+read_slang --top hyl_mem_handler_fv +incdir+. hyl_fifo.v hyl_mem_handler.v hyl_mem_handler_fv.sv
+prep -top hyl_mem_handler_fv
+memory_map
+
+[files]
+hyl_mem_handler_fv.sv
+../rtl/common/hyl_fifo.v
+../rtl/mem/hyl_mem_handler.v
+../rtl/include/hyl_defs.vh
