@@ -127,7 +127,7 @@ mutants: dv/mutants/mutants.tsv
 		--build-dir $(BUILD_DIR)/mutants --jobs $(JOBS)
 
 coverage:
-	@echo "coverage: not set up yet"; exit 1
+	python3 dv/coverage.py --build-dir $(BUILD_DIR)/cov --jobs $(VERILATOR_JOBS)
 
 formal:
 	$(MAKE) -C formal BUILD_DIR=$(abspath $(BUILD_DIR))/formal

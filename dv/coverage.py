@@ -1,0 +1,321 @@
+#!/usr/bin/env python3
+"""Line and branch coverage of the RTL in Verilator, with the test plan's cover points."""
+
+import argparse
+import concurrent.futures
+import re
+import subprocess
+import sys
+from collections import defaultdict
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+import run_tests  # noqa: E402
+
+COVER_MODULE = "dv/tb/hyl_cover.sv"
+
+# The C++ of tb_top is compiled without optimization in a dozen pieces. At
+# -O1 one piece took over ten minutes, while the whole -O0 build takes about
+# twelve and the tests run about 13 times slower.
+BUILD = ("verilator --binary --quiet --timing --assert -Wno-fatal -Wno-lint -Wno-style "
+         "--x-assign unique --x-initial unique --coverage-line --coverage-user "
+         "-CFLAGS -O0 --output-groups 12 -j {threads} --Mdir {objdir} --top-module {top} "
+         "-f {filelist} {extra} {params}")
+RUN = "{objdir}/V{top} +verilator+seed+{seed} {plusargs} +verilator+coverage+file+{data}"
+
+
+def read_filelist(root, path, seen=None):
+    # RTL files named by a file list, following -f
+    seen = seen if seen is not None else []
+    for line in (root / path).read_text().splitlines():
+        words = line.split("//", 1)[0].split()
+        if not words or words[0].startswith("+"):
+            continue
+        if words[0] == "-f":
+            read_filelist(root, words[1], seen)
+        elif words[0].endswith(".v") and words[0].startswith("rtl/"):
+            seen.append(words[0])
+    return seen
+
+
+def read_exclusions(root, path, problems):
+    # "file:line | text of that line | reason", or file:first-last for a range.
+    # The text guards against a moved line. Each excluded line maps to its entry.
+    exclusions = {}
+    if not path.exists():
+        problems.append(f"{path} is missing")
+        return exclusions
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        if not line.strip() or line.lstrip().startswith("#"):
+            continue
+        fields = [field.strip() for field in line.split("|")]
+        where = re.match(r"^(rtl/\S+):(\d+)(?:-(\d+))?$", fields[0])
+        if len(fields) != 3 or not where or not fields[1] or not fields[2]:
+            problems.append(f"{path.name} line {number} not understood: {line.strip()}")
+            continue
+        name, first = where.group(1), int(where.group(2))
+        last = int(where.group(3) or first)
+        source = root / name
+        lines = source.read_text().splitlines() if source.exists() else []
+        if last < first or last > len(lines) or fields[1] not in lines[first - 1]:
+            problems.append(f"{path.name} line {number} is stale: {name}:{first} "
+                            f"no longer holds '{fields[1]}'")
+            continue
+        for row in range(first, last + 1):
+            exclusions[(name, row)] = number
+    return exclusions
+
+
+def read_points(path, root):
+    # Every point of the coverage data as (fields, hits)
+    for text in path.read_text(errors="replace").splitlines():
+        match = re.match(r"^C '(.*)' (\d+)$", text)
+        if not match:
+            continue
+        fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01")
+                      if "\x02" in item)
+        source = Path(fields.get("f", ""))
+        source = source if source.is_absolute() else root / source
+        try:
+            fields["f"] = str(source.resolve().relative_to(root))
+        except ValueError:
+            pass
+        yield fields, int(match.group(2))
+
+
+def read_info(path, root):
+    # Lines as the coverage tool expands them: file -> line -> hits
+    lines = defaultdict(dict)
+    current = None
+    for text in path.read_text().splitlines():
+        if text.startswith("SF:"):
+            source = Path(text[3:])
+            source = source if source.is_absolute() else root / source
+            try:
+                current = str(source.resolve().relative_to(root))
+            except ValueError:
+                current = str(source)
+        elif text.startswith("DA:") and current:
+            row, hits = text[3:].split(",")[:2]
+            row, hits = int(row), int(hits)
+            lines[current][row] = max(hits, lines[current].get(row, 0))
+    return lines
+
+
+def read_branches(path, root):
+    # Branch points of the source, merged over instances and parameter sets:
+    # file -> (line, column, kind) -> hits
+    branches = defaultdict(dict)
+    for fields, hits in read_points(path, root):
+        if fields.get("t") != "branch":
+            continue
+        key = (int(fields.get("l", 0)), int(fields.get("n", 0)), fields.get("o", ""))
+        table = branches[fields["f"]]
+        table[key] = max(hits, table.get(key, 0))
+    return branches
+
+
+def read_user_points(path, root):
+    # Cover statement name -> hits, summed over instances
+    points = defaultdict(int)
+    for fields, hits in read_points(path, root):
+        if fields.get("t") == "user" and fields["f"] == COVER_MODULE:
+            points[fields.get("o", "").split(".")[-1]] += hits
+    return points
+
+
+def percent(hit, total):
+    return f"{100.0 * hit / total:5.1f}%" if total else "    -"
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--root", type=Path, default=Path.cwd())
+    parser.add_argument("--build-dir", type=Path, default=Path("build/cov"))
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--build-timeout", type=int, default=1800)
+    parser.add_argument("--timeout", type=int, default=1200, help="seconds per run")
+    parser.add_argument("--target", type=float, default=90.0)
+    parser.add_argument("--no-build", action="store_true",
+                        help="run on the binaries already in the build folder")
+    parser.add_argument("--report-only", action="store_true",
+                        help="merge and report the data already in the build folder")
+    parser.add_argument("--exclusions", type=Path, default=Path("dv/coverage_exclusions.txt"))
+    args = parser.parse_args()
+    root = args.root.resolve()
+    out = args.build_dir.resolve()
+    for folder in ("obj", "logs", "data"):
+        (out / folder).mkdir(parents=True, exist_ok=True)
+    problems = []
+
+    # The runner's tests, less its known issues
+    tests, listing_problems = run_tests.collect(root)
+    problems += listing_problems
+    known = run_tests.known_issues(root / "README.md")
+    skipped = [t["name"] for t in tests if t["name"] in known or t["name"].split("/")[0] in known]
+    tests = [t for t in tests if t["name"] not in skipped]
+    if not (root / COVER_MODULE).exists():
+        problems.append(f"{COVER_MODULE} is missing")
+
+    # One build per testbench and design build, named like tb_top_inc
+    builds = {}
+    for test in tests:
+        key = test["top"] + "".join("_" + part for part in test["name"].split("/")[1:])
+        test["key"] = key
+        builds.setdefault(key, test)
+    # Longest builds first
+    order = sorted(builds, key=lambda k: builds[k]["top"] != "tb_top")
+    print(f"coverage: {len(tests)} tests, {len(builds)} builds, {args.jobs} jobs, "
+          f"output in {out}", flush=True)
+    if skipped:
+        print(f"coverage: known issues not run: {', '.join(skipped)}", flush=True)
+
+    def build(key):
+        test = builds[key]
+        log = out / "logs" / f"build_{key}.log"
+        if args.no_build:
+            ready = (out / "obj" / key / f"V{test['top']}").exists()
+            print(f"{'REUSED' if ready else 'NO BIN'} {key}", flush=True)
+            return ready
+        log.unlink(missing_ok=True)
+        extra = COVER_MODULE if test["top"] == "tb_top" else ""
+        cmd = BUILD.format(threads=1, objdir=out / "obj" / key, top=test["top"],
+                           filelist=test["filelist"], extra=extra, params=test["params"])
+        status = run_tests.shell(cmd, root, log, args.build_timeout)
+        print(f"{'BUILT ' if status == 0 else 'BROKEN'} {key}", flush=True)
+        return status == 0
+
+    def run(test):
+        name = test["name"].replace("/", "_")
+        log = out / "logs" / f"{name}.log"
+        data = out / "data" / f"{name}.dat"
+        log.unlink(missing_ok=True)
+        data.unlink(missing_ok=True)
+        cmd = RUN.format(objdir=out / "obj" / test["key"], top=test["top"], seed=test["seed"],
+                         plusargs=test["plusargs"], data=data)
+        status = run_tests.shell(cmd, root, log, args.timeout)
+        text = log.read_text(errors="replace").splitlines()
+        passed = status == 0 and text.count("TEST PASSED") == 1 and data.exists()
+        outcome = "timeout" if status is None else "pass" if passed else "fail"
+        print(f"{outcome.upper():7} {test['name']}", flush=True)
+        return outcome
+
+    if args.report_only:
+        problems.append("report only: no build or test was run")
+        built, outcomes = dict.fromkeys(order, True), {}
+    else:
+        with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs)) as pool:
+            built = dict(zip(order, pool.map(build, order)))
+            runnable = [t for t in tests if built[t["key"]]]
+            outcomes = dict(zip((t["name"] for t in runnable), pool.map(run, runnable)))
+    for key in order:
+        if not built[key]:
+            problems.append(f"build {key} failed, see {out}/logs/build_{key}.log")
+    for test in tests:
+        if outcomes.get(test["name"], "pass") != "pass":
+            problems.append(f"{test['name']} {outcomes[test['name']]}ed, its coverage is lost")
+
+    # Merge, annotate and summarize with the coverage tool
+    data = sorted((out / "data").glob("*.dat"))
+    merged = out / "merged.dat"
+    info = out / "merged.info"
+    for path in (merged, info):
+        path.unlink(missing_ok=True)
+    if not data:
+        problems.append("no coverage data was written")
+    else:
+        steps = [
+            ["verilator_coverage", "--write", str(merged)] + [str(p) for p in data],
+            ["verilator_coverage", "--write-info", str(info), str(merged)],
+            ["verilator_coverage", "--annotate", str(out / "annotated"), "--annotate-min", "1",
+             str(merged)],
+        ]
+        for step in steps:
+            result = subprocess.run(step, cwd=root, capture_output=True, text=True)
+            if result.returncode != 0:
+                problems.append(f"{' '.join(step[:2])} failed: {result.stderr.strip()[-400:]}")
+                break
+
+    # Per-file table, exclusions applied
+    exclusions = read_exclusions(root, (root / args.exclusions), problems)
+    rtl_files = read_filelist(root, "rtl/hyl_llc.f")
+    lines = read_info(info, root) if info.exists() else {}
+    branches = read_branches(merged, root) if merged.exists() else {}
+    if info.exists() and not any(name in lines for name in rtl_files):
+        problems.append(f"{info} holds no RTL file")
+    # A file the builds never read has no points for a different reason
+    read = "".join(path.read_text(errors="replace") for path in (out / "obj").glob("*/V*__ver.d"))
+    for name in rtl_files:
+        if name not in read:
+            problems.append(f"{name} was not in any build, the file list changed after it")
+
+    used = set()
+    totals = [0, 0, 0, 0, 0]
+    below = []
+    print(f"\n{'RTL file':40} {'lines':>16} {'branches':>16} {'excluded':>8}")
+    for name in rtl_files:
+        line_hits = lines.get(name, {})
+        branch_hits = branches.get(name, {})
+        kept_lines = [hits for row, hits in line_hits.items() if (name, row) not in exclusions]
+        kept_branches = [hits for key, hits in branch_hits.items()
+                         if (name, key[0]) not in exclusions]
+        excluded = len(line_hits) + len(branch_hits) - len(kept_lines) - len(kept_branches)
+        used.update(key for key in exclusions if key[0] == name and (
+            key[1] in line_hits or any(point[0] == key[1] for point in branch_hits)))
+        row = [sum(1 for hits in kept_lines if hits), len(kept_lines),
+               sum(1 for hits in kept_branches if hits), len(kept_branches), excluded]
+        totals = [a + b for a, b in zip(totals, row)]
+        if not row[1] and not row[3]:
+            print(f"{name:40} {'no coverage points':>33} {excluded:8}")
+            continue
+        print(f"{name:40} {row[0]:5}/{row[1]:<5} {percent(row[0], row[1])} "
+              f"{row[2]:5}/{row[3]:<5} {percent(row[2], row[3])} {excluded:8}")
+        if (row[1] and 100 * row[0] < args.target * row[1]) or \
+                (row[3] and 100 * row[2] < args.target * row[3]):
+            below.append(name)
+    print(f"{'total':40} {totals[0]:5}/{totals[1]:<5} {percent(totals[0], totals[1])} "
+          f"{totals[2]:5}/{totals[3]:<5} {percent(totals[2], totals[3])} {totals[4]:8}")
+    for number in sorted(set(exclusions.values()) - {exclusions[key] for key in used}):
+        problems.append(f"{args.exclusions.name} line {number} matches no coverage point")
+    if below:
+        print(f"below {args.target:g}% in lines or branches: {', '.join(below)}")
+    for kind, hit, total in (("line", totals[0], totals[1]), ("branch", totals[2], totals[3])):
+        if not total:
+            problems.append(f"no {kind} coverage points in the RTL")
+        elif 100 * hit < args.target * total:
+            problems.append(f"{kind} coverage {100.0 * hit / total:.1f}% is below "
+                            f"{args.target:g}%")
+
+    # Cover points, per build
+    if (root / COVER_MODULE).exists():
+        expected = re.findall(r"^\s*(c_\w+)\s*:", (root / COVER_MODULE).read_text(), re.M)
+        per_build = {"inc": defaultdict(int), "noninc": defaultdict(int)}
+        found = set()
+        for path in data:
+            build_name = path.stem.split("_")[-1]
+            if build_name in per_build:
+                for point, hits in read_user_points(path, root).items():
+                    per_build[build_name][point] += hits
+                    found.add(point)
+        print(f"\n{'cover point':32} {'inc':>9} {'noninc':>9}")
+        missed = []
+        for point in expected:
+            counts = [per_build[b].get(point, 0) for b in ("inc", "noninc")]
+            print(f"{point:32} {counts[0]:9} {counts[1]:9}")
+            if data and point not in found:
+                problems.append(f"cover point {point} is missing from the coverage data")
+            elif not sum(counts):
+                missed.append(point)
+        print(f"{len(expected) - len(missed)} of {len(expected)} cover points hit")
+        if missed:
+            problems.append(f"cover points never hit: {', '.join(missed)}")
+
+    print(f"\nannotated sources: {out}/annotated")
+    for problem in problems:
+        print(f"FAIL   {problem}")
+    print("coverage: " + ("FAILED" if problems else "PASSED"))
+    return 1 if problems else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
