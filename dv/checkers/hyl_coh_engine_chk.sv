@@ -14,8 +14,21 @@ module hyl_coh_engine_chk (
     input logic [                       2:0] held_reg,
     input logic                              m_snp_valid,
     input logic                              m_snp_ready,
-    input logic [`HYL_CORE_W+`HYL_SNP_W-1:0] m_snp_flit
+    input logic [`HYL_CORE_W+`HYL_SNP_W-1:0] m_snp_flit,
+    input logic [           `HYL_PASS_W-1:0] d_kind,
+    input logic [            `HYL_ACT_W-1:0] a_act,
+    input logic                              a_snoop,
+    input logic                              a_need_snpq,
+    input logic                              a_mem_read,
+    input logic                              a_lock,
+    input logic                              a_vict,
+    input logic                              a_sf_write,
+    input logic                              a_sf_reread,
+    input logic                              a_tag_write
 );
+
+  localparam logic [`HYL_ACT_W-1:0] ACT_SNOOP = 3'd3;
+  localparam logic [`HYL_ACT_W-1:0] ACT_MISS = 3'd4;
 
   a_reserved_take :
   assert property (@(posedge clk) disable iff (rst) snpq_take |-> snpq_avail)
@@ -33,6 +46,31 @@ module hyl_coh_engine_chk (
   a_job1_targets :
   assert property (@(posedge clk) disable iff (rst) job1_valid |-> (job1_targets != '0))
   else $error("hyl_coh_engine: back-invalidation without a target");
+
+  // Every job the write stage or the victim stage pushes has a queue slot
+  a_own_snoop_reserved :
+  assert property (@(posedge clk) disable iff (rst) a_snoop |-> a_need_snpq && (a_act == ACT_SNOOP))
+  else $error("hyl_coh_engine: own snoop without a snoop queue slot");
+
+  a_back_invalidation_reserved :
+  assert property (@(posedge clk) disable iff (rst) a_sf_reread |-> a_need_snpq && !a_snoop)
+  else $error("hyl_coh_engine: filter victim read back without a snoop queue slot");
+
+  // A memory read is for a fill, so the way it fills is held
+  a_fill_holds_way :
+  assert property (@(posedge clk) disable iff (rst) a_mem_read |-> (a_act == ACT_MISS) && a_lock)
+  else $error("hyl_coh_engine: memory read without a held way");
+
+  // A filter victim is read back by a request's first decision only, which
+  // then writes neither the filter nor the LLC tags
+  a_filter_victim_pass :
+  assert property (@(posedge clk) disable iff (rst)
+      a_sf_reread |-> ((a_act == ACT_MISS) || (a_act == ACT_SNOOP)) && !a_sf_write && !a_tag_write)
+  else $error("hyl_coh_engine: filter victim read back by a %0d pass", d_kind);
+
+  a_victim_in_miss :
+  assert property (@(posedge clk) disable iff (rst) a_vict |-> (a_act == ACT_MISS))
+  else $error("hyl_coh_engine: victim work outside a miss");
 
   a_snoop_stable :
   assert property (@(posedge clk) disable iff (rst)
@@ -56,5 +94,15 @@ bind hyl_coh_engine hyl_coh_engine_chk u_hyl_coh_engine_chk (
     .held_reg    (held_reg),
     .m_snp_valid (m_snp_valid),
     .m_snp_ready (m_snp_ready),
-    .m_snp_flit  (m_snp_flit)
+    .m_snp_flit  (m_snp_flit),
+    .d_kind      (d_kind),
+    .a_act       (a_act),
+    .a_snoop     (a_snoop),
+    .a_need_snpq (a_need_snpq),
+    .a_mem_read  (a_mem_read),
+    .a_lock      (a_lock),
+    .a_vict      (a_vict),
+    .a_sf_write  (a_sf_write),
+    .a_sf_reread (a_sf_reread),
+    .a_tag_write (a_tag_write)
 );

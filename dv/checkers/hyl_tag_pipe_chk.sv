@@ -2,7 +2,8 @@
 `include "hyl_defs.vh"
 
 module hyl_tag_pipe_chk #(
-    parameter int SET_W = `HYL_SET_W
+    parameter int SET_W = `HYL_SET_W,
+    parameter int INCLUSIVE = 1
 ) (
     input logic                      clk,
     input logic                      rst,
@@ -23,13 +24,26 @@ module hyl_tag_pipe_chk #(
     input logic                      da_wr_valid,
     input logic [               1:0] da_wr_bank,
     input logic [               2:0] a_act,
+    input logic                      a_mem_read,
+    input logic [     `HYL_ID_W-1:0] d_id,
     input logic [    `HYL_WAY_W-1:0] repl_victim_way,
     input logic [     `HYL_WAYS-1:0] d_cand_reg,
     input logic [              31:0] ent_holds,
     input logic [ `HYL_WAY_W*32-1:0] ent_way,
     input logic [`HYL_LINE_W*40-1:0] req_line,
-    input logic                      init_done
+    input logic                      init_done,
+    input logic [   `HYL_PASS_W-1:0] d_kind,
+    input logic                      d_snp_data,
+    input logic                      d_snp_dirty,
+    input logic [               1:0] d_sf_state,
+    input logic                      d_sf_own_in_llc,
+    input logic                      a_llc_write
 );
+
+  localparam logic [`HYL_PASS_W-1:0] PASS_REQ = 3'd0;
+  localparam logic [`HYL_PASS_W-1:0] PASS_SNPDONE = 3'd2;
+  localparam logic [`HYL_PASS_W-1:0] PASS_FILL = 3'd3;
+  localparam logic [1:0] SF_EVICT = 2'd3;
 
   localparam logic [2:0] ACT_MISS = 3'd4;
 
@@ -95,34 +109,56 @@ module hyl_tag_pipe_chk #(
   assert property (@(posedge clk) disable iff (rst) da_wr_valid |-> !write_last_reg)
   else $error("hyl_tag_pipe: data writes in consecutive cycles");
 
-  // A locked way is never chosen as a victim
+  // A locked way is never chosen as a victim for a fill. In the non-inclusive
+  // build a pass may replace the way its own entry holds.
   logic victim_locked;
   always_comb begin
     victim_locked = 1'b0;
     for (int e = 0; e < 32; e++) begin
       if (ent_holds[e] && (req_line[e*`HYL_LINE_W+:SET_W] == d_set) &&
-          (ent_way[e*`HYL_WAY_W+:`HYL_WAY_W] == repl_victim_way)) begin
+          (ent_way[e*`HYL_WAY_W+:`HYL_WAY_W] == repl_victim_way) &&
+          ((INCLUSIVE != 0) || (e != int'(d_id)))) begin
         victim_locked = 1'b1;
       end
     end
   end
 
+  wire fill_miss = d_valid_reg && (a_act == ACT_MISS) && a_mem_read;
+
   a_victim_candidate :
-  assert property (@(posedge clk) disable iff (rst)
-      d_valid_reg && (a_act == ACT_MISS) |-> d_cand_reg[repl_victim_way])
+  assert property (@(posedge clk) disable iff (rst) fill_miss |-> d_cand_reg[repl_victim_way])
   else $error("hyl_tag_pipe: victim way %0d is not a candidate", repl_victim_way);
 
   a_victim_unlocked :
-  assert property (@(posedge clk) disable iff (rst)
-      d_valid_reg && (a_act == ACT_MISS) |-> !victim_locked)
+  assert property (@(posedge clk) disable iff (rst) fill_miss |-> !victim_locked)
   else $error("hyl_tag_pipe: victim way %0d is held by an entry", repl_victim_way);
+
+  // Non-inclusive build: dirty data of a filter victim under back-invalidation
+  // goes into the victim's own LLC way, which its lock keeps in the LLC
+  a_victim_data_has_way :
+  assert property (@(posedge clk) disable iff (rst)
+      d_valid_reg && (d_kind == PASS_SNPDONE) && (d_sf_state == SF_EVICT) && d_snp_data &&
+      d_snp_dirty |-> d_sf_own_in_llc)
+  else $error("hyl_tag_pipe: dirty data of a filter victim whose line left the LLC");
+
+  // A back-invalidation is never left for a new first pass
+  a_no_request_while_evicting :
+  assert property (@(posedge clk) disable iff (rst)
+      d_valid_reg && (d_kind == PASS_REQ) |-> d_sf_state != SF_EVICT)
+  else $error("hyl_tag_pipe: request pass of an entry in the middle of a filter eviction");
+
+  a_victim_data_placed :
+  assert property (@(posedge clk) disable iff (rst)
+      d_valid_reg && (d_kind == PASS_FILL) && (d_sf_state == SF_EVICT) |-> a_llc_write == d_sf_own_in_llc)
+  else $error("hyl_tag_pipe: filter victim's data placement does not follow its LLC way");
 
   wire unused_ok = &{1'b0, bank_busy_reg};
 
 endmodule
 
 bind hyl_tag_pipe hyl_tag_pipe_chk #(
-    .SET_W(SET_W)
+    .SET_W    (SET_W),
+    .INCLUSIVE(INCLUSIVE)
 ) u_hyl_tag_pipe_chk (
     .clk             (clk),
     .rst             (rst),
@@ -143,10 +179,18 @@ bind hyl_tag_pipe hyl_tag_pipe_chk #(
     .da_wr_valid     (da_wr_valid),
     .da_wr_bank      (da_wr_bank),
     .a_act           (a_act),
+    .a_mem_read      (a_mem_read),
+    .d_id            (d_id_reg),
     .repl_victim_way (repl_victim_way),
     .d_cand_reg      (d_cand_reg),
     .ent_holds       (ent_holds),
     .ent_way         (ent_way),
     .req_line        (req_line),
-    .init_done       (init_done)
+    .init_done       (init_done),
+    .d_kind          (d_kind),
+    .d_snp_data      (d_snp_data),
+    .d_snp_dirty     (d_snp_dirty),
+    .d_sf_state      (d_sf_state),
+    .d_sf_own_in_llc (d_sf_own_in_llc),
+    .a_llc_write     (a_llc_write)
 );

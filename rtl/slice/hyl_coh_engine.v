@@ -6,7 +6,8 @@
 // miss with a victim, or park. Snoop jobs wait in a four-deep queue that the
 // pipeline reserves at its write stage, and leave one snoop message per cycle.
 module hyl_coh_engine #(
-    parameter SLICE_ID = 0
+    parameter SLICE_ID  = 0,
+    parameter INCLUSIVE = 1
 ) (
     input wire clk,
     input wire rst,
@@ -34,6 +35,22 @@ module hyl_coh_engine #(
     input wire                      d_snp_kept,
     input wire                      d_comp_mode,
     input wire                      d_fill_err,
+
+    // Snoop filter view of the non-inclusive build
+    input wire       d_sf_hit,
+    input wire       d_sf_hit_locked,
+    input wire       d_sf_free,
+    input wire       d_sf_victim,
+    input wire       d_sf_vict_excl,
+    input wire       d_sf_vict_in_llc,
+    input wire       d_sf_vict_busy,
+    input wire       d_sf_vict_at_fill,
+    input wire       d_sf_own_in_llc,
+    input wire [1:0] d_sf_state,
+    input wire       d_busy,
+    input wire       d_holds,
+    input wire       d_vw_read,
+    input wire       d_vw_mine,
 
     output reg  [    `HYL_ACT_W-1:0] a_act,
     output reg  [   `HYL_WAIT_W-1:0] a_reason,
@@ -65,6 +82,20 @@ module hyl_coh_engine #(
     output reg                       a_mem_read,
     output reg                       a_repl_valid,
     output reg  [               1:0] a_repl_op,
+
+    // Filter actions of the non-inclusive build
+    output wire                      a_sf_write,
+    output wire                      a_sf_clear,
+    output wire                      a_sf_touch,
+    output wire                      a_sf_reread,
+    output wire [               1:0] a_sf_way_sel,
+    output wire                      a_sf_state_write,
+    output wire [               1:0] a_sf_state,
+    output wire [               1:0] a_way_sel,
+    output wire                      a_vw_claim,
+    output wire [`HYL_NUM_CORES-1:0] a_commit_cv,
+    output wire                      a_commit_excl,
+    output wire                      a_commit_dirty,
 
     // Snoop jobs: own snoops from the write stage, back-invalidations from the victim stage
     input  wire                      snpq_take,
@@ -136,205 +167,395 @@ module hyl_coh_engine #(
   // Presence after the transaction
   reg [2:0] pmode;
 
-  hyl_presence u_presence (
-      .cv_in       (d_cv),
-      .excl_in     (d_excl),
-      .fwd_in      (d_fwd),
-      .requester   (req_bit),
-      .requester_id(req_id),
-      .mode        (pmode),
-      .kept        (d_snp_kept),
-      .cv_out      (a_cv),
-      .excl_out    (a_excl),
-      .fwd_out     (a_fwd)
-  );
+  generate
+    if (INCLUSIVE != 0) begin : g_inclusive_table
 
-  // Action table
-  always @(*) begin
-    a_act               = `HYL_ACT_NOP;
-    a_reason            = `HYL_WAIT_SET;
-    a_retry_ok          = 1'b0;
-    a_grant             = `HYL_GRANT_NONE;
-    a_llc_read          = 1'b0;
-    a_llc_write         = 1'b0;
-    a_deliver           = 1'b0;
-    a_comp              = 1'b0;
-    a_commit            = 1'b0;
-    a_lock              = 1'b0;
-    a_tag_write         = 1'b0;
-    a_tag_new           = 1'b0;
-    a_tag_valid         = d_valid_bit;
-    a_tag_dirty         = d_dirty_bit;
-    pmode               = MODE_KEEP;
-    a_snoop             = 1'b0;
-    a_snp_targets       = others;
-    a_snp_primary_valid = 1'b0;
-    a_snp_primary       = owner_id;
-    a_snp_primary_op    = `HYL_SNP_INV;
-    a_snp_count         = other_count;
-    a_vict              = 1'b0;
-    a_vict_dirty        = 1'b0;
-    a_need_wb           = 1'b0;
-    a_need_snpq         = 1'b0;
-    a_mem_read          = 1'b0;
-    a_repl_valid        = 1'b0;
-    a_repl_op           = REPL_HIT;
+      hyl_presence u_presence (
+          .cv_in       (d_cv),
+          .excl_in     (d_excl),
+          .fwd_in      (d_fwd),
+          .requester   (req_bit),
+          .requester_id(req_id),
+          .mode        (pmode),
+          .kept        (d_snp_kept),
+          .cv_out      (a_cv),
+          .excl_out    (a_excl),
+          .fwd_out     (a_fwd)
+      );
 
-    case (d_kind)
-      `HYL_PASS_REQ: begin
-        if (!d_head) begin
-          a_act = `HYL_ACT_NOP;
-        end else if (d_hit && d_hit_locked) begin
-          // The line is a victim being back-invalidated
-          a_act      = `HYL_ACT_PARK;
-          a_retry_ok = 1'b1;
-        end else if (d_hit) begin
-          a_lock       = 1'b1;
-          a_repl_valid = 1'b1;
-          if (is_upgrade && present) begin
-            if (any_other) begin
-              a_act       = `HYL_ACT_SNOOP;
-              a_snoop     = 1'b1;
-              a_need_snpq = 1'b1;
-              a_comp      = 1'b1;
+      // Action table
+      always @(*) begin
+        a_act               = `HYL_ACT_NOP;
+        a_reason            = `HYL_WAIT_SET;
+        a_retry_ok          = 1'b0;
+        a_grant             = `HYL_GRANT_NONE;
+        a_llc_read          = 1'b0;
+        a_llc_write         = 1'b0;
+        a_deliver           = 1'b0;
+        a_comp              = 1'b0;
+        a_commit            = 1'b0;
+        a_lock              = 1'b0;
+        a_tag_write         = 1'b0;
+        a_tag_new           = 1'b0;
+        a_tag_valid         = d_valid_bit;
+        a_tag_dirty         = d_dirty_bit;
+        pmode               = MODE_KEEP;
+        a_snoop             = 1'b0;
+        a_snp_targets       = others;
+        a_snp_primary_valid = 1'b0;
+        a_snp_primary       = owner_id;
+        a_snp_primary_op    = `HYL_SNP_INV;
+        a_snp_count         = other_count;
+        a_vict              = 1'b0;
+        a_vict_dirty        = 1'b0;
+        a_need_wb           = 1'b0;
+        a_need_snpq         = 1'b0;
+        a_mem_read          = 1'b0;
+        a_repl_valid        = 1'b0;
+        a_repl_op           = REPL_HIT;
+
+        case (d_kind)
+          `HYL_PASS_REQ: begin
+            if (!d_head) begin
+              a_act = `HYL_ACT_NOP;
+            end else if (d_hit && d_hit_locked) begin
+              // The line is a victim being back-invalidated
+              a_act      = `HYL_ACT_PARK;
+              a_retry_ok = 1'b1;
+            end else if (d_hit) begin
+              a_lock       = 1'b1;
+              a_repl_valid = 1'b1;
+              if (is_upgrade && present) begin
+                if (any_other) begin
+                  a_act       = `HYL_ACT_SNOOP;
+                  a_snoop     = 1'b1;
+                  a_need_snpq = 1'b1;
+                  a_comp      = 1'b1;
+                end else begin
+                  a_act       = `HYL_ACT_GRANT;
+                  a_grant     = `HYL_GRANT_E;
+                  a_comp      = 1'b1;
+                  a_commit    = 1'b1;
+                  a_tag_write = 1'b1;
+                  pmode       = MODE_EXCL;
+                end
+              end else if (is_read_shared) begin
+                if (owner_case || (any_other && fwd_other)) begin
+                  a_act               = `HYL_ACT_SNOOP;
+                  a_snoop             = 1'b1;
+                  a_need_snpq         = 1'b1;
+                  a_snp_targets       = owner_case ? others : others & req_bit_of(d_fwd);
+                  a_snp_primary_valid = 1'b1;
+                  a_snp_primary       = owner_case ? owner_id : d_fwd;
+                  a_snp_primary_op    = `HYL_SNP_SHARED;
+                  a_snp_count         = 4'd1;
+                end else begin
+                  a_act       = `HYL_ACT_GRANT;
+                  a_grant     = any_other ? `HYL_GRANT_F : `HYL_GRANT_E;
+                  a_llc_read  = 1'b1;
+                  a_commit    = 1'b1;
+                  a_tag_write = 1'b1;
+                  pmode       = MODE_SHARE;
+                end
+              end else begin
+                // ReadUnique, or an Upgrade whose copy was invalidated meanwhile
+                if (any_other) begin
+                  a_act               = `HYL_ACT_SNOOP;
+                  a_snoop             = 1'b1;
+                  a_need_snpq         = 1'b1;
+                  a_snp_primary_valid = d_excl || fwd_other;
+                  a_snp_primary       = d_excl ? owner_id : d_fwd;
+                  a_snp_primary_op    = `HYL_SNP_UNIQUE;
+                end else begin
+                  a_act       = `HYL_ACT_GRANT;
+                  a_grant     = `HYL_GRANT_E;
+                  a_llc_read  = 1'b1;
+                  a_commit    = 1'b1;
+                  a_tag_write = 1'b1;
+                  pmode       = MODE_EXCL;
+                end
+              end
+            end else if (d_set_wait) begin
+              // Older waiters for a way in this set go first
+              a_act = `HYL_ACT_PARK;
+            end else if (!d_victim_found) begin
+              a_act      = `HYL_ACT_PARK;
+              a_retry_ok = 1'b1;
             end else begin
-              a_act       = `HYL_ACT_GRANT;
-              a_grant     = `HYL_GRANT_E;
-              a_comp      = 1'b1;
-              a_commit    = 1'b1;
-              a_tag_write = 1'b1;
-              pmode       = MODE_EXCL;
-            end
-          end else if (is_read_shared) begin
-            if (owner_case || (any_other && fwd_other)) begin
-              a_act               = `HYL_ACT_SNOOP;
-              a_snoop             = 1'b1;
-              a_need_snpq         = 1'b1;
-              a_snp_targets       = owner_case ? others : others & req_bit_of(d_fwd);
-              a_snp_primary_valid = 1'b1;
-              a_snp_primary       = owner_case ? owner_id : d_fwd;
-              a_snp_primary_op    = `HYL_SNP_SHARED;
-              a_snp_count         = 4'd1;
-            end else begin
-              a_act       = `HYL_ACT_GRANT;
-              a_grant     = any_other ? `HYL_GRANT_F : `HYL_GRANT_E;
-              a_llc_read  = 1'b1;
-              a_commit    = 1'b1;
-              a_tag_write = 1'b1;
-              pmode       = MODE_SHARE;
-            end
-          end else begin
-            // ReadUnique, or an Upgrade whose copy was invalidated meanwhile
-            if (any_other) begin
-              a_act               = `HYL_ACT_SNOOP;
-              a_snoop             = 1'b1;
-              a_need_snpq         = 1'b1;
-              a_snp_primary_valid = d_excl || fwd_other;
-              a_snp_primary       = d_excl ? owner_id : d_fwd;
-              a_snp_primary_op    = `HYL_SNP_UNIQUE;
-            end else begin
-              a_act       = `HYL_ACT_GRANT;
-              a_grant     = `HYL_GRANT_E;
-              a_llc_read  = 1'b1;
-              a_commit    = 1'b1;
-              a_tag_write = 1'b1;
-              pmode       = MODE_EXCL;
+              a_act        = `HYL_ACT_MISS;
+              a_lock       = 1'b1;
+              a_mem_read   = 1'b1;
+              a_repl_valid = 1'b1;
+              a_repl_op    = REPL_VICTIM;
+              a_vict       = d_vict_valid && (d_vict_dirty || !d_vict_empty);
+              a_vict_dirty = d_vict_valid && d_vict_dirty;
+              a_need_wb    = d_vict_valid && (d_vict_dirty || (!d_vict_empty && d_vict_excl));
+              a_need_snpq  = d_vict_valid && !d_vict_empty;
             end
           end
-        end else if (d_set_wait) begin
-          // Older waiters for a way in this set go first
-          a_act = `HYL_ACT_PARK;
-        end else if (!d_victim_found) begin
-          a_act      = `HYL_ACT_PARK;
-          a_retry_ok = 1'b1;
-        end else begin
-          a_act        = `HYL_ACT_MISS;
-          a_lock       = 1'b1;
-          a_mem_read   = 1'b1;
-          a_repl_valid = 1'b1;
-          a_repl_op    = REPL_VICTIM;
-          a_vict       = d_vict_valid && (d_vict_dirty || !d_vict_empty);
-          a_vict_dirty = d_vict_valid && d_vict_dirty;
-          a_need_wb    = d_vict_valid && (d_vict_dirty || (!d_vict_empty && d_vict_excl));
-          a_need_snpq  = d_vict_valid && !d_vict_empty;
-        end
-      end
 
-      `HYL_PASS_EVICT: begin
-        if (!d_head) begin
-          a_act = `HYL_ACT_NOP;
-        end else if (d_hit && d_hit_locked) begin
-          // Held back until the victim's holders have answered from their buffers
-          a_act      = `HYL_ACT_PARK;
-          a_retry_ok = 1'b1;
-        end else begin
-          a_act    = `HYL_ACT_GRANT;
-          a_commit = 1'b1;
-          if (d_hit) begin
+          `HYL_PASS_EVICT: begin
+            if (!d_head) begin
+              a_act = `HYL_ACT_NOP;
+            end else if (d_hit && d_hit_locked) begin
+              // Held back until the victim's holders have answered from their buffers
+              a_act      = `HYL_ACT_PARK;
+              a_retry_ok = 1'b1;
+            end else begin
+              a_act    = `HYL_ACT_GRANT;
+              a_commit = 1'b1;
+              if (d_hit) begin
+                a_tag_write = 1'b1;
+                pmode       = MODE_REMOVE;
+                if (is_writeback && d_excl && present) begin
+                  a_llc_write = 1'b1;
+                  a_tag_dirty = 1'b1;
+                end
+              end
+            end
+          end
+
+          `HYL_PASS_SNPDONE: begin
+            a_act       = `HYL_ACT_GRANT;
+            a_commit    = 1'b1;
+            a_lock      = 1'b1;
+            a_tag_write = 1'b1;
+            if (is_upgrade && d_comp_mode) begin
+              a_grant = `HYL_GRANT_E;
+              a_comp  = 1'b1;
+              pmode   = MODE_EXCL;
+            end else begin
+              a_deliver  = d_snp_data;
+              a_llc_read = !d_snp_data;
+              if (is_read_shared) begin
+                a_grant = (owner_case && !d_snp_kept) ? `HYL_GRANT_E : `HYL_GRANT_F;
+                pmode   = owner_case ? MODE_OWNER_SHARE : MODE_SHARE;
+                if (d_snp_data && d_snp_dirty) begin
+                  a_llc_write = 1'b1;
+                  a_tag_dirty = 1'b1;
+                end
+              end else begin
+                a_grant = (d_snp_data && d_snp_dirty) ? `HYL_GRANT_M : `HYL_GRANT_E;
+                pmode   = MODE_EXCL;
+              end
+            end
+          end
+
+          `HYL_PASS_FILL: begin
+            a_act        = `HYL_ACT_GRANT;
+            a_commit     = 1'b1;
+            a_lock       = 1'b1;
+            a_deliver    = 1'b1;
+            a_tag_write  = 1'b1;
+            a_tag_new    = 1'b1;
+            a_tag_valid  = !d_fill_err;
+            a_tag_dirty  = 1'b0;
+            a_llc_write  = !d_fill_err;
+            a_grant      = d_fill_err ? `HYL_GRANT_NONE : `HYL_GRANT_E;
+            a_repl_valid = !d_fill_err;
+            a_repl_op    = REPL_FILL;
+            pmode        = MODE_EXCL;
+          end
+
+          `HYL_PASS_VICT: begin
+            a_act = `HYL_ACT_DONE;
+          end
+
+          default: begin
+            // Drop the requester after an uncorrectable LLC read
+            a_act       = `HYL_ACT_DONE;
             a_tag_write = 1'b1;
             pmode       = MODE_REMOVE;
-            if (is_writeback && d_excl && present) begin
-              a_llc_write = 1'b1;
-              a_tag_dirty = 1'b1;
-            end
           end
-        end
+        endcase
       end
 
-      `HYL_PASS_SNPDONE: begin
-        a_act       = `HYL_ACT_GRANT;
-        a_commit    = 1'b1;
-        a_lock      = 1'b1;
-        a_tag_write = 1'b1;
-        if (is_upgrade && d_comp_mode) begin
-          a_grant = `HYL_GRANT_E;
-          a_comp  = 1'b1;
-          pmode   = MODE_EXCL;
-        end else begin
-          a_deliver  = d_snp_data;
-          a_llc_read = !d_snp_data;
-          if (is_read_shared) begin
-            a_grant = (owner_case && !d_snp_kept) ? `HYL_GRANT_E : `HYL_GRANT_F;
-            pmode   = owner_case ? MODE_OWNER_SHARE : MODE_SHARE;
-            if (d_snp_data && d_snp_dirty) begin
-              a_llc_write = 1'b1;
-              a_tag_dirty = 1'b1;
-            end
-          end else begin
-            a_grant = (d_snp_data && d_snp_dirty) ? `HYL_GRANT_M : `HYL_GRANT_E;
-            pmode   = MODE_EXCL;
-          end
-        end
+      assign a_sf_write       = 1'b0;
+      assign a_sf_clear       = 1'b0;
+      assign a_sf_touch       = 1'b0;
+      assign a_sf_reread      = 1'b0;
+      assign a_sf_way_sel     = 2'd0;
+      assign a_sf_state_write = 1'b0;
+      assign a_sf_state       = 2'd0;
+      assign a_way_sel        = 2'd0;
+      assign a_vw_claim       = 1'b0;
+      assign a_commit_cv      = {`HYL_NUM_CORES{1'b0}};
+      assign a_commit_excl    = 1'b0;
+      assign a_commit_dirty   = 1'b0;
+
+      wire unused_filter = &{
+        1'b0,
+        d_sf_hit,
+        d_sf_hit_locked,
+        d_sf_free,
+        d_sf_victim,
+        d_sf_vict_excl,
+        d_sf_vict_in_llc,
+        d_sf_vict_busy,
+        d_sf_vict_at_fill,
+        d_sf_own_in_llc,
+        d_sf_state,
+        d_busy,
+        d_holds,
+        d_vw_read,
+        d_vw_mine
+      };
+    end else begin : g_filter_table
+      wire [    `HYL_ACT_W-1:0] f_act;
+      wire [   `HYL_WAIT_W-1:0] f_reason;
+      wire                      f_retry_ok;
+      wire [               1:0] f_grant;
+      wire                      f_llc_read;
+      wire                      f_llc_write;
+      wire                      f_deliver;
+      wire                      f_comp;
+      wire                      f_commit;
+      wire                      f_lock;
+      wire                      f_tag_write;
+      wire                      f_tag_new;
+      wire                      f_tag_valid;
+      wire                      f_tag_dirty;
+      wire                      f_snoop;
+      wire [`HYL_NUM_CORES-1:0] f_snp_targets;
+      wire                      f_snp_primary_valid;
+      wire [   `HYL_CORE_W-1:0] f_snp_primary;
+      wire [               1:0] f_snp_primary_op;
+      wire [               3:0] f_snp_count;
+      wire                      f_vict;
+      wire                      f_vict_dirty;
+      wire                      f_need_wb;
+      wire                      f_need_snpq;
+      wire                      f_mem_read;
+      wire                      f_repl_valid;
+      wire [               1:0] f_repl_op;
+
+      hyl_filter_actions u_actions (
+          .d_kind             (d_kind),
+          .d_op               (d_op),
+          .d_agent            (d_agent),
+          .d_head             (d_head),
+          .d_hit              (d_hit),
+          .d_hit_locked       (d_hit_locked),
+          .d_valid_bit        (d_valid_bit),
+          .d_dirty_bit        (d_dirty_bit),
+          .d_cv               (d_cv),
+          .d_excl             (d_excl),
+          .d_fwd              (d_fwd),
+          .d_set_wait         (d_set_wait),
+          .d_victim_found     (d_victim_found),
+          .d_vict_valid       (d_vict_valid),
+          .d_vict_dirty       (d_vict_dirty),
+          .d_snp_data         (d_snp_data),
+          .d_snp_dirty        (d_snp_dirty),
+          .d_snp_kept         (d_snp_kept),
+          .d_comp_mode        (d_comp_mode),
+          .d_fill_err         (d_fill_err),
+          .d_sf_hit           (d_sf_hit),
+          .d_sf_hit_locked    (d_sf_hit_locked),
+          .d_sf_free          (d_sf_free),
+          .d_sf_victim        (d_sf_victim),
+          .d_sf_vict_excl     (d_sf_vict_excl),
+          .d_sf_vict_in_llc   (d_sf_vict_in_llc),
+          .d_sf_vict_busy     (d_sf_vict_busy),
+          .d_sf_vict_at_fill  (d_sf_vict_at_fill),
+          .d_sf_own_in_llc    (d_sf_own_in_llc),
+          .d_sf_state         (d_sf_state),
+          .d_busy             (d_busy),
+          .d_holds            (d_holds),
+          .d_vw_read          (d_vw_read),
+          .d_vw_mine          (d_vw_mine),
+          .a_act              (f_act),
+          .a_reason           (f_reason),
+          .a_retry_ok         (f_retry_ok),
+          .a_grant            (f_grant),
+          .a_llc_read         (f_llc_read),
+          .a_llc_write        (f_llc_write),
+          .a_deliver          (f_deliver),
+          .a_comp             (f_comp),
+          .a_commit           (f_commit),
+          .a_lock             (f_lock),
+          .a_tag_write        (f_tag_write),
+          .a_tag_new          (f_tag_new),
+          .a_tag_valid        (f_tag_valid),
+          .a_tag_dirty        (f_tag_dirty),
+          .a_cv               (a_cv),
+          .a_excl             (a_excl),
+          .a_fwd              (a_fwd),
+          .a_snoop            (f_snoop),
+          .a_snp_targets      (f_snp_targets),
+          .a_snp_primary_valid(f_snp_primary_valid),
+          .a_snp_primary      (f_snp_primary),
+          .a_snp_primary_op   (f_snp_primary_op),
+          .a_snp_count        (f_snp_count),
+          .a_vict             (f_vict),
+          .a_vict_dirty       (f_vict_dirty),
+          .a_need_wb          (f_need_wb),
+          .a_need_snpq        (f_need_snpq),
+          .a_mem_read         (f_mem_read),
+          .a_repl_valid       (f_repl_valid),
+          .a_repl_op          (f_repl_op),
+          .a_sf_write         (a_sf_write),
+          .a_sf_clear         (a_sf_clear),
+          .a_sf_touch         (a_sf_touch),
+          .a_sf_reread        (a_sf_reread),
+          .a_sf_way_sel       (a_sf_way_sel),
+          .a_sf_state_write   (a_sf_state_write),
+          .a_sf_state         (a_sf_state),
+          .a_way_sel          (a_way_sel),
+          .a_vw_claim         (a_vw_claim),
+          .a_commit_cv        (a_commit_cv),
+          .a_commit_excl      (a_commit_excl),
+          .a_commit_dirty     (a_commit_dirty)
+      );
+
+      always @(*) begin
+        a_act               = f_act;
+        a_reason            = f_reason;
+        a_retry_ok          = f_retry_ok;
+        a_grant             = f_grant;
+        a_llc_read          = f_llc_read;
+        a_llc_write         = f_llc_write;
+        a_deliver           = f_deliver;
+        a_comp              = f_comp;
+        a_commit            = f_commit;
+        a_lock              = f_lock;
+        a_tag_write         = f_tag_write;
+        a_tag_new           = f_tag_new;
+        a_tag_valid         = f_tag_valid;
+        a_tag_dirty         = f_tag_dirty;
+        a_snoop             = f_snoop;
+        a_snp_targets       = f_snp_targets;
+        a_snp_primary_valid = f_snp_primary_valid;
+        a_snp_primary       = f_snp_primary;
+        a_snp_primary_op    = f_snp_primary_op;
+        a_snp_count         = f_snp_count;
+        a_vict              = f_vict;
+        a_vict_dirty        = f_vict_dirty;
+        a_need_wb           = f_need_wb;
+        a_need_snpq         = f_need_snpq;
+        a_mem_read          = f_mem_read;
+        a_repl_valid        = f_repl_valid;
+        a_repl_op           = f_repl_op;
+        pmode               = 3'd0;
       end
 
-      `HYL_PASS_FILL: begin
-        a_act        = `HYL_ACT_GRANT;
-        a_commit     = 1'b1;
-        a_lock       = 1'b1;
-        a_deliver    = 1'b1;
-        a_tag_write  = 1'b1;
-        a_tag_new    = 1'b1;
-        a_tag_valid  = !d_fill_err;
-        a_tag_dirty  = 1'b0;
-        a_llc_write  = !d_fill_err;
-        a_grant      = d_fill_err ? `HYL_GRANT_NONE : `HYL_GRANT_E;
-        a_repl_valid = !d_fill_err;
-        a_repl_op    = REPL_FILL;
-        pmode        = MODE_EXCL;
-      end
-
-      `HYL_PASS_VICT: begin
-        a_act = `HYL_ACT_DONE;
-      end
-
-      default: begin
-        // Drop the requester after an uncorrectable LLC read
-        a_act       = `HYL_ACT_DONE;
-        a_tag_write = 1'b1;
-        pmode       = MODE_REMOVE;
-      end
-    endcase
-  end
+      // The inclusive table's inputs and helpers
+      wire unused_inclusive = &{
+        1'b0,
+        d_vict_empty,
+        d_vict_excl,
+        owner_id,
+        other_count,
+        owner_case,
+        present,
+        fwd_other,
+        is_read_shared,
+        is_upgrade,
+        is_writeback,
+        pmode
+      };
+    end
+  endgenerate
 
   function [`HYL_NUM_CORES-1:0] req_bit_of;
     input [`HYL_CORE_W-1:0] id;

@@ -2,6 +2,7 @@
 
 // One LLC slice: tracker, tag pipeline, coherence engine, replacement, data
 // array and buffer, and the memory handler, with the tag and replacement SRAMs.
+// The non-inclusive build's snoop filter sits in the tag pipeline.
 module hyl_slice #(
     parameter SLICE_ID = 0,
     parameter INCLUSIVE = 1,
@@ -208,6 +209,36 @@ module hyl_slice #(
   wire a_repl_valid;
   wire [1:0] a_repl_op;
 
+  // Snoop filter view and actions (non-inclusive build)
+  wire d_sf_hit;
+  wire d_sf_hit_locked;
+  wire d_sf_free;
+  wire d_sf_victim;
+  wire d_sf_vict_excl;
+  wire d_sf_vict_in_llc;
+  wire d_sf_vict_busy;
+  wire d_sf_vict_at_fill;
+  wire d_sf_own_in_llc;
+  wire [1:0] d_sf_state;
+  wire d_busy;
+  wire d_holds;
+  wire d_vw_read;
+  wire d_vw_mine;
+  wire a_sf_write;
+  wire a_sf_clear;
+  wire a_sf_touch;
+  wire a_sf_reread;
+  wire [1:0] a_sf_way_sel;
+  wire a_sf_state_write;
+  wire [1:0] a_sf_state;
+  wire [1:0] a_way_sel;
+  wire a_vw_claim;
+  wire [`HYL_NUM_CORES-1:0] a_commit_cv;
+  wire a_commit_excl;
+  wire a_commit_dirty;
+  wire w_llc_hit;
+  wire sf_wake;
+
   // Snoop jobs
   wire job0_valid;
   wire [`HYL_NUM_CORES-1:0] job0_targets;
@@ -291,6 +322,11 @@ module hyl_slice #(
   wire wb_cancel_valid;
   wire [`HYL_WB_W-1:0] wb_cancel_index;
   wire wb_idle;
+  wire tracker_wb_ready;
+  wire vw_wb_take;
+  wire vw_send_valid;
+  wire [`HYL_WB_W-1:0] vw_send_index;
+  wire [`HYL_LINE_W-1:0] vw_send_line;
   wire mh_buf_wr_valid;
   wire mh_buf_wr_ready;
   wire [`HYL_SLOT_W-1:0] mh_buf_wr_slot;
@@ -366,7 +402,7 @@ module hyl_slice #(
       .rd_done_valid     (rd_done_valid),
       .rd_done_entry     (rd_done_entry),
       .rd_done_err       (rd_done_err),
-      .wb_alloc_ready    (wb_alloc_ready),
+      .wb_alloc_ready    (tracker_wb_ready),
       .wb_alloc_index    (wb_alloc_index),
       .wb_alloc_valid    (wb_alloc_valid),
       .wb_send_valid     (wb_send_valid),
@@ -425,7 +461,7 @@ module hyl_slice #(
       .v_line            (v_line),
       .rel_valid         (rel_valid),
       .rel_set           (rel_set),
-      .mask_update       (cfg_mask_update),
+      .mask_update       (cfg_mask_update || sf_wake),
       .snpq_take         (snpq_take),
       .snpq_avail        (snpq_avail),
       .commit_valid      (commit_valid),
@@ -480,6 +516,7 @@ module hyl_slice #(
       .rel_valid          (rel_valid),
       .rel_set            (rel_set),
       .mask_update        (cfg_mask_update),
+      .sf_wake            (sf_wake),
       .cfg_cos_masks      (cfg_cos_masks),
       .d_kind             (d_kind),
       .d_op               (d_op),
@@ -591,6 +628,7 @@ module hyl_slice #(
       .da_wr_way          (da_wr_way),
       .da_wr_slot         (da_wr_slot),
       .da_done_valid      (da_done_valid),
+      .da_done_slot       (da_done_slot),
       .da_done_err        (da_done_err),
       .write_in_3         (write_in_3),
       .commit_valid       (commit_valid),
@@ -609,11 +647,48 @@ module hyl_slice #(
       .repl_we            (repl_we),
       .repl_addr          (repl_addr),
       .repl_wdata         (repl_wdata),
-      .repl_rdata         (repl_rdata)
+      .repl_rdata         (repl_rdata),
+      .d_sf_hit           (d_sf_hit),
+      .d_sf_hit_locked    (d_sf_hit_locked),
+      .d_sf_free          (d_sf_free),
+      .d_sf_victim        (d_sf_victim),
+      .d_sf_vict_excl     (d_sf_vict_excl),
+      .d_sf_vict_in_llc   (d_sf_vict_in_llc),
+      .d_sf_vict_busy     (d_sf_vict_busy),
+      .d_sf_vict_at_fill  (d_sf_vict_at_fill),
+      .d_sf_own_in_llc    (d_sf_own_in_llc),
+      .d_sf_state         (d_sf_state),
+      .d_busy             (d_busy),
+      .d_holds            (d_holds),
+      .d_vw_read          (d_vw_read),
+      .d_vw_mine          (d_vw_mine),
+      .a_sf_write         (a_sf_write),
+      .a_sf_clear         (a_sf_clear),
+      .a_sf_touch         (a_sf_touch),
+      .a_sf_reread        (a_sf_reread),
+      .a_sf_way_sel       (a_sf_way_sel),
+      .a_sf_state_write   (a_sf_state_write),
+      .a_sf_state         (a_sf_state),
+      .a_way_sel          (a_way_sel),
+      .a_vw_claim         (a_vw_claim),
+      .a_commit_cv        (a_commit_cv),
+      .a_commit_excl      (a_commit_excl),
+      .a_commit_dirty     (a_commit_dirty),
+      .vw_wb_ready        (wb_alloc_ready),
+      .vw_wb_index        (wb_alloc_index),
+      .vw_wb_take         (vw_wb_take),
+      .vw_send_free       (!wb_send_valid),
+      .vw_send_valid      (vw_send_valid),
+      .vw_send_index      (vw_send_index),
+      .vw_send_line       (vw_send_line),
+      .retire_valid       (retire_valid),
+      .retire_entry       (retire_entry),
+      .w_llc_hit          (w_llc_hit)
   );
 
   hyl_coh_engine #(
-      .SLICE_ID(SLICE_ID)
+      .SLICE_ID (SLICE_ID),
+      .INCLUSIVE(INCLUSIVE)
   ) u_coh_engine (
       .clk                (clk),
       .rst                (rst),
@@ -639,6 +714,20 @@ module hyl_slice #(
       .d_snp_kept         (d_snp_kept),
       .d_comp_mode        (d_comp_mode),
       .d_fill_err         (d_fill_err),
+      .d_sf_hit           (d_sf_hit),
+      .d_sf_hit_locked    (d_sf_hit_locked),
+      .d_sf_free          (d_sf_free),
+      .d_sf_victim        (d_sf_victim),
+      .d_sf_vict_excl     (d_sf_vict_excl),
+      .d_sf_vict_in_llc   (d_sf_vict_in_llc),
+      .d_sf_vict_busy     (d_sf_vict_busy),
+      .d_sf_vict_at_fill  (d_sf_vict_at_fill),
+      .d_sf_own_in_llc    (d_sf_own_in_llc),
+      .d_sf_state         (d_sf_state),
+      .d_busy             (d_busy),
+      .d_holds            (d_holds),
+      .d_vw_read          (d_vw_read),
+      .d_vw_mine          (d_vw_mine),
       .a_act              (a_act),
       .a_reason           (a_reason),
       .a_retry_ok         (a_retry_ok),
@@ -669,6 +758,18 @@ module hyl_slice #(
       .a_mem_read         (a_mem_read),
       .a_repl_valid       (a_repl_valid),
       .a_repl_op          (a_repl_op),
+      .a_sf_write         (a_sf_write),
+      .a_sf_clear         (a_sf_clear),
+      .a_sf_touch         (a_sf_touch),
+      .a_sf_reread        (a_sf_reread),
+      .a_sf_way_sel       (a_sf_way_sel),
+      .a_sf_state_write   (a_sf_state_write),
+      .a_sf_state         (a_sf_state),
+      .a_way_sel          (a_way_sel),
+      .a_vw_claim         (a_vw_claim),
+      .a_commit_cv        (a_commit_cv),
+      .a_commit_excl      (a_commit_excl),
+      .a_commit_dirty     (a_commit_dirty),
       .snpq_take          (snpq_take),
       .snpq_avail         (snpq_avail),
       .job0_valid         (job0_valid),
@@ -788,10 +889,10 @@ module hyl_slice #(
       .rd_done_err      (rd_done_err),
       .wb_alloc_ready   (wb_alloc_ready),
       .wb_alloc_index   (wb_alloc_index),
-      .wb_alloc_valid   (wb_alloc_valid),
-      .wb_send_valid    (wb_send_valid),
-      .wb_send_index    (wb_send_index),
-      .wb_send_line     (wb_send_line),
+      .wb_alloc_valid   (wb_alloc_valid || vw_wb_take),
+      .wb_send_valid    (wb_send_valid || vw_send_valid),
+      .wb_send_index    (wb_send_valid ? wb_send_index : vw_send_index),
+      .wb_send_line     (wb_send_valid ? wb_send_line : vw_send_line),
       .wb_cancel_valid  (wb_cancel_valid),
       .wb_cancel_index  (wb_cancel_index),
       .wb_idle          (wb_idle),
@@ -862,13 +963,28 @@ module hyl_slice #(
     end
   endgenerate
 
-  // Event pulses
+  // Writeback buffer: the victim writer of the non-inclusive build takes an
+  // entry in a cycle the tracker leaves, and sends when the tracker does not
+  assign tracker_wb_ready = wb_alloc_ready && !vw_wb_take;
+
+  // Event pulses. A non-inclusive request can start with filter work, so its
+  // LLC lookup result decides hit or miss.
   wire read_issue = w_valid && !w_hold && (w_kind == `HYL_PASS_REQ) && !w_id[`HYL_ID_W-1];
-  assign evt[`HYL_EVT_READ_HIT] = read_issue &&
-      ((w_act == `HYL_ACT_GRANT) || (w_act == `HYL_ACT_SNOOP));
-  assign evt[`HYL_EVT_READ_MISS] = read_issue && (w_act == `HYL_ACT_MISS);
+  wire read_decided = (w_act != `HYL_ACT_PARK) && (w_act != `HYL_ACT_NOP);
+  generate
+    if (INCLUSIVE != 0) begin : g_read_events
+      assign evt[`HYL_EVT_READ_HIT] = read_issue &&
+          ((w_act == `HYL_ACT_GRANT) || (w_act == `HYL_ACT_SNOOP));
+      assign evt[`HYL_EVT_READ_MISS] = read_issue && (w_act == `HYL_ACT_MISS);
+      wire unused_hit = &{1'b0, w_llc_hit, read_decided};
+    end else begin : g_filter_read_events
+      assign evt[`HYL_EVT_READ_HIT]  = read_issue && read_decided && w_llc_hit;
+      assign evt[`HYL_EVT_READ_MISS] = read_issue && read_decided && !w_llc_hit;
+    end
+  endgenerate
   assign evt[`HYL_EVT_SNOOP] = snoop_sent;
-  assign evt[`HYL_EVT_WRITE_BACK] = commit_valid && commit_id[`HYL_ID_W-1];
+  assign evt[`HYL_EVT_WRITE_BACK] = commit_valid && commit_id[`HYL_ID_W-1] &&
+      (commit_txn == `HYL_TXN_WRITE_BACK);
   assign evt[`HYL_EVT_MEM_READ] = m_mem_rd_valid && m_mem_rd_ready;
   assign evt[`HYL_EVT_MEM_WRITE] = m_mem_wr_valid && m_mem_wr_ready;
   assign evt[`HYL_EVT_ECC_CORRECTED] = ecc_corrected;

@@ -33,6 +33,12 @@ module hyl_snoop_filter #(
     output wire                      victim_found,
     output wire [         WAY_W-1:0] victim_way,
 
+    // Bank row and victim choice in the second SRAM cycle, unregistered
+    output wire [WAYS*(`HYL_LINE_W-SET_W-3)-1:0] row_tag,
+    output wire [                      WAYS-1:0] row_valid,
+    output wire [                      WAYS-1:0] row_excl,
+    output wire [                     WAY_W-1:0] row_victim_way,
+
     // Write stage
     input wire                         write_entry,
     input wire                         write_touch,
@@ -47,7 +53,11 @@ module hyl_snoop_filter #(
     // Victim entry, two cycles after its read
     output wire [`HYL_LINE_W-SET_W-4:0] reread_tag,
     output wire [   `HYL_NUM_CORES-1:0] reread_vector,
-    output wire                         reread_excl
+    output wire                         reread_excl,
+
+    // The same entry one cycle after its read, unregistered
+    output wire [`HYL_LINE_W-SET_W-4:0] reread_early_tag,
+    output wire [   `HYL_NUM_CORES-1:0] reread_early_vector
 );
 
   localparam TAG_W = `HYL_LINE_W - SET_W - 3;
@@ -236,6 +246,18 @@ module hyl_snoop_filter #(
   wire [WAY_W-1:0] s2_victim_way = s2_free_found ? s2_first_free :
       s2_unused_found ? s2_first_unused : s2_first_candidate;
 
+  // Row for the caller's matching against the LLC row
+  genvar r;
+  generate
+    for (r = 0; r < WAYS; r = r + 1) begin : g_row
+      assign row_tag[r*TAG_W+:TAG_W] = s2_row[r*ENTRY_W+:TAG_W];
+      assign row_excl[r] = s2_row[r*ENTRY_W+F_EXCL];
+    end
+  endgenerate
+
+  assign row_valid      = s2_way_valid;
+  assign row_victim_way = s2_victim_way;
+
   // Lookup pipeline
   always @(posedge clk) begin
     if (rst) begin
@@ -310,9 +332,11 @@ module hyl_snoop_filter #(
     end
   end
 
-  assign reread_tag    = reread_tag_reg;
-  assign reread_vector = reread_vector_reg;
-  assign reread_excl   = reread_excl_reg;
+  assign reread_tag          = reread_tag_reg;
+  assign reread_vector       = reread_vector_reg;
+  assign reread_excl         = reread_excl_reg;
+  assign reread_early_tag    = reread_entry[TAG_W-1:0];
+  assign reread_early_vector = reread_entry[F_VECTOR+:CORES];
 
   // Forwarder of the victim and NRU padding are not read back
   wire unused_ok = &{1'b0, reread_entry[F_FWD+:CORE_W], s2_nru_word};

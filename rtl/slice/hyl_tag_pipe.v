@@ -6,7 +6,9 @@
 // nothing is bypassed. A miss reads its victim's tag entry again in its write
 // slot, and the victim stage after the write stage hands it to the tracker.
 // Every grant is reported four cycles after the write stage, when a data read
-// commanded from decide has its error status.
+// commanded from decide has its error status. The non-inclusive build looks
+// up the snoop filter beside the tags, and the filter side keeps the lock
+// masks of both arrays up to date for the passes of its build.
 module hyl_tag_pipe #(
     parameter INCLUSIVE = 1,
     parameter SLICE_ID = 0,
@@ -47,9 +49,10 @@ module hyl_tag_pipe #(
     input  wire                    s1_set_head,
 
     // Wake events matched against passes in flight
-    input wire             rel_valid,
-    input wire [SET_W-1:0] rel_set,
-    input wire             mask_update,
+    input  wire             rel_valid,
+    input  wire [SET_W-1:0] rel_set,
+    input  wire             mask_update,
+    output wire             sf_wake,
 
     input wire [`HYL_COS_MASKS_W-1:0] cfg_cos_masks,
 
@@ -176,6 +179,7 @@ module hyl_tag_pipe #(
     output wire [ `HYL_WAY_W-1:0] da_wr_way,
     output wire [`HYL_SLOT_W-1:0] da_wr_slot,
     input  wire                   da_done_valid,
+    input  wire [`HYL_SLOT_W-1:0] da_done_slot,
     input  wire                   da_done_err,
     output wire                   write_in_3,
 
@@ -198,13 +202,60 @@ module hyl_tag_pipe #(
     output wire [                        3:0] repl_we,
     output wire [            4*(SET_W-2)-1:0] repl_addr,
     output wire [4*`HYL_WAYS*`HYL_RRPV_W-1:0] repl_wdata,
-    input  wire [4*`HYL_WAYS*`HYL_RRPV_W-1:0] repl_rdata
+    input  wire [4*`HYL_WAYS*`HYL_RRPV_W-1:0] repl_rdata,
+
+    // Non-inclusive build: filter view at decide and filter actions back
+    output wire       d_sf_hit,
+    output wire       d_sf_hit_locked,
+    output wire       d_sf_free,
+    output wire       d_sf_victim,
+    output wire       d_sf_vict_excl,
+    output wire       d_sf_vict_in_llc,
+    output wire       d_sf_vict_busy,
+    output wire       d_sf_vict_at_fill,
+    output wire       d_sf_own_in_llc,
+    output wire [1:0] d_sf_state,
+    output wire       d_busy,
+    output wire       d_holds,
+    output wire       d_vw_read,
+    output wire       d_vw_mine,
+
+    input wire                      a_sf_write,
+    input wire                      a_sf_clear,
+    input wire                      a_sf_touch,
+    input wire                      a_sf_reread,
+    input wire [               1:0] a_sf_way_sel,
+    input wire                      a_sf_state_write,
+    input wire [               1:0] a_sf_state,
+    input wire [               1:0] a_way_sel,
+    input wire                      a_vw_claim,
+    input wire [`HYL_NUM_CORES-1:0] a_commit_cv,
+    input wire                      a_commit_excl,
+    input wire                      a_commit_dirty,
+
+    // Victim writer's writeback buffer entry and send, and retirements
+    input  wire                   vw_wb_ready,
+    input  wire [  `HYL_WB_W-1:0] vw_wb_index,
+    output wire                   vw_wb_take,
+    input  wire                   vw_send_free,
+    output wire                   vw_send_valid,
+    output wire [  `HYL_WB_W-1:0] vw_send_index,
+    output wire [`HYL_LINE_W-1:0] vw_send_line,
+    input  wire                   retire_valid,
+    input  wire [  `HYL_ID_W-1:0] retire_entry,
+
+    output wire w_llc_hit
 );
 
   localparam ROW_W = SET_W - 2;
   localparam TAG_W = `HYL_LINE_W - SET_W - 3;
   localparam ROW_BITS = `HYL_WAYS * `HYL_RRPV_W;
   localparam [`HYL_SLICE_W-1:0] MY_SLICE = SLICE_ID;
+
+  // Write-stage way of the non-inclusive build's filter actions
+  localparam [1:0] WAY_PASS = 2'd0;
+  localparam [1:0] WAY_VICTIM = 2'd1;
+  localparam [1:0] WAY_HELD = 2'd2;
 
   // Tag entry fields
   localparam F_VALID = TAG_W;
@@ -264,7 +315,8 @@ module hyl_tag_pipe #(
   // Initialization walk
   reg [ROW_W:0] init_count_reg;
   wire initializing = !init_count_reg[ROW_W];
-  assign init_done = !initializing;
+  wire sf_init_done;
+  assign init_done = !initializing && sf_init_done;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -333,6 +385,7 @@ module hyl_tag_pipe #(
   reg w_commit_reg;
   reg w_lock_reg;
   reg [`HYL_WAY_W-1:0] w_way_reg;
+  reg [`HYL_WAY_W-1:0] w_llc_way_reg;
   reg w_tag_write_reg;
   reg [TAG_ENTRY_W-1:0] w_tag_word_reg;
   reg w_repl_write_reg;
@@ -349,11 +402,13 @@ module hyl_tag_pipe #(
   reg w_need_snpq_reg;
   reg w_mem_read_reg;
   reg w_reread_reg;
+  reg w_hit_reg;
   reg [`HYL_NUM_CORES-1:0] w_commit_cv_reg;
   reg w_commit_excl_reg;
   reg w_commit_dirty_reg;
 
   reg v_valid_reg;
+  reg v_filter_reg;
   reg [`HYL_ID_W-1:0] v_id_reg;
   reg [`HYL_WAY_W-1:0] v_way_reg;
   reg [SET_W-1:0] v_req_line_reg;
@@ -363,14 +418,27 @@ module hyl_tag_pipe #(
   reg [3:0] c_valid_reg;
   reg [COMMIT_W-1:0] c_data_reg[0:3];
 
+  // Snoop filter signals used outside its generate block
+  wire [`HYL_NUM_CORES-1:0] sf_hit_vector;
+  wire sf_hit_excl;
+  wire [`HYL_CORE_W-1:0] sf_hit_fwd;
+  wire w_sf_reread;
+  wire [`HYL_WAY_W-1:0] s1_pass_way;
+  wire [`HYL_WAYS-1:0] s2_extra_locked;
+  wire [`HYL_WAY_W-1:0] s2_pass_way;
+  wire [TAG_W-1:0] sf_reread_early_tag;
+  wire [`HYL_NUM_CORES-1:0] sf_reread_early_vector;
+
   // Wake events on the set of each stage
-  wire evt_s1 = mask_update || (rel_valid && (rel_set == s1_line_reg[SET_W-1:0]));
-  wire evt_s2 = mask_update || (rel_valid && (rel_set == s2_line_reg[SET_W-1:0]));
-  wire evt_d = mask_update || (rel_valid && (rel_set == d_line_reg[SET_W-1:0]));
-  wire evt_w = mask_update || (rel_valid && (rel_set == w_line_reg[SET_W-1:0]));
+  wire wake_all = mask_update || sf_wake;
+  wire evt_s1 = wake_all || (rel_valid && (rel_set == s1_line_reg[SET_W-1:0]));
+  wire evt_s2 = wake_all || (rel_valid && (rel_set == s2_line_reg[SET_W-1:0]));
+  wire evt_d = wake_all || (rel_valid && (rel_set == d_line_reg[SET_W-1:0]));
+  wire evt_w = wake_all || (rel_valid && (rel_set == w_line_reg[SET_W-1:0]));
 
   // Arbitration
   wire [SET_W*40-1:0] req_sets;
+  wire [`HYL_DUSE_W*40-1:0] arb_duse;
   wire arb_valid;
   wire [39:0] arb_grant_vec;
   wire [`HYL_ID_W-1:0] arb_id;
@@ -384,7 +452,7 @@ module hyl_tag_pipe #(
       .enable(init_done),
       .req_want(req_want),
       .req_class(req_class),
-      .req_duse(req_duse),
+      .req_duse(arb_duse),
       .req_set(req_sets),
       .flight_valid({w_valid_reg, d_valid_reg, s2_valid_reg, s1_valid_reg}),
       .flight_set({
@@ -422,16 +490,19 @@ module hyl_tag_pipe #(
     end
   end
 
-  // S1: lock mask and set waiters of the pass's set
+  // S1: lock mask and set waiters of the pass's set. The non-inclusive build
+  // leaves out the pass's own entry, which may come back holding a way.
   wire [SET_W-1:0] s1_set = s1_line_reg[SET_W-1:0];
+  wire [`HYL_WAYS-1:0] s1_writer_locked;
   reg [`HYL_WAYS-1:0] s1_locked;
   reg s1_set_members;
   integer ent;
 
   always @(*) begin
-    s1_locked = {`HYL_WAYS{1'b0}};
+    s1_locked = s1_writer_locked;
     for (ent = 0; ent < 32; ent = ent + 1) begin
-      if (ent_holds[ent] && (req_line[ent*`HYL_LINE_W+:SET_W] == s1_set)) begin
+      if (ent_holds[ent] && (req_line[ent*`HYL_LINE_W+:SET_W] == s1_set) &&
+          ((INCLUSIVE != 0) || (ent[`HYL_ID_W-1:0] != s1_id_reg))) begin
         s1_locked[ent_way[ent*`HYL_WAY_W+:`HYL_WAY_W]] = 1'b1;
       end
     end
@@ -494,7 +565,9 @@ module hyl_tag_pipe #(
   endgenerate
 
   wire s2_hit = |s2_hits;
-  wire [`HYL_WAY_W-1:0] s2_sel_way = s2_lookup ? s2_hit_way : s2_way_reg;
+  wire s2_use_held;
+  wire [`HYL_WAYS-1:0] s2_locked = s2_locked_reg | s2_extra_locked;
+  wire [`HYL_WAY_W-1:0] s2_sel_way = s2_use_held ? s2_pass_way : s2_hit_way;
   wire [TAG_ENTRY_W-1:0] s2_sel_entry = s2_row[s2_sel_way*TAG_ENTRY_W+:TAG_ENTRY_W];
   wire [ROW_BITS-1:0] s2_rrpv = repl_rdata[s2_bank*ROW_BITS+:ROW_BITS];
 
@@ -524,10 +597,10 @@ module hyl_tag_pipe #(
       assign d_cv   = d_entry_reg[F_CV+:`HYL_NUM_CORES];
       assign d_excl = d_entry_reg[F_EXCL];
       assign d_fwd  = d_entry_reg[F_FWD+:`HYL_CORE_W];
-    end else begin : g_no_presence_fields
-      assign d_cv   = {`HYL_NUM_CORES{1'b0}};
-      assign d_excl = 1'b0;
-      assign d_fwd  = {`HYL_CORE_W{1'b0}};
+    end else begin : g_filter_fields
+      assign d_cv   = sf_hit_vector;
+      assign d_excl = sf_hit_excl;
+      assign d_fwd  = sf_hit_fwd;
     end
   endgenerate
 
@@ -544,11 +617,15 @@ module hyl_tag_pipe #(
   assign repl_empty = d_way_empty_reg;
 
   // Hit data and victim data leave from decide
-  assign da_rd_valid = d_take && (a_llc_read || d_is_vict);
+  wire d_writer_read;
+  wire [`HYL_WB_W-1:0] writer_index;
+  wire [`HYL_WB_W-1:0] d_out_index = d_is_vict ? d_wb_index_reg : writer_index;
+  assign da_rd_valid = d_take && (a_llc_read || d_is_vict || d_writer_read);
   assign da_rd_bank = d_line_reg[1:0];
   assign da_rd_set = d_line_reg[SET_W-1:2];
   assign da_rd_way = d_sel_way_reg;
-  assign da_rd_slot  = d_is_vict ? (`HYL_SLOT_WB_OUT + {{(`HYL_SLOT_W - `HYL_WB_W) {1'b0}}, d_wb_index_reg}) :
+  assign da_rd_slot  = (d_is_vict || d_writer_read) ?
+      (`HYL_SLOT_WB_OUT + {{(`HYL_SLOT_W - `HYL_WB_W) {1'b0}}, d_out_index}) :
       {1'b0, d_id_reg[`HYL_ENTRY_W-1:0]};
 
   // New tag entry
@@ -559,11 +636,35 @@ module hyl_tag_pipe #(
       assign d_tag_word = {a_fwd, a_excl, a_cv, a_tag_dirty, a_tag_valid, d_new_tag};
     end else begin : g_word_nonincl
       assign d_tag_word = {a_tag_dirty, a_tag_valid, d_new_tag};
-      wire unused_presence = &{1'b0, a_fwd, a_excl};
     end
   endgenerate
 
+  // Write-stage way, and what the commit reports
   wire d_in_llc = a_tag_write && a_tag_valid;
+  wire [`HYL_WAY_W-1:0] d_held_way;
+  reg [`HYL_WAY_W-1:0] d_write_way;
+  reg [`HYL_WAY_W-1:0] d_llc_way;
+  reg [`HYL_NUM_CORES-1:0] d_commit_cv;
+  reg d_commit_excl;
+  reg d_commit_dirty;
+
+  always @(*) begin
+    if (INCLUSIVE != 0) begin
+      d_write_way    = (a_act == `HYL_ACT_MISS) ? repl_victim_way : d_sel_way_reg;
+      d_llc_way      = d_write_way;
+      d_commit_cv    = d_in_llc ? a_cv : {`HYL_NUM_CORES{1'b0}};
+      d_commit_excl  = d_in_llc && a_excl;
+      d_commit_dirty = d_in_llc && a_tag_dirty;
+    end else begin
+      // A pass that keeps the entry's held way still writes the way it selected
+      d_write_way    = (a_way_sel == WAY_PASS) ? d_sel_way_reg :
+          (a_way_sel == WAY_VICTIM) ? repl_victim_way : d_held_way;
+      d_llc_way = (a_way_sel == WAY_HELD) ? d_sel_way_reg : d_write_way;
+      d_commit_cv = a_commit_cv;
+      d_commit_excl = a_commit_excl;
+      d_commit_dirty = a_commit_dirty;
+    end
+  end
 
   // Stage advance
   always @(posedge clk) begin
@@ -579,7 +680,7 @@ module hyl_tag_pipe #(
       s2_valid_reg <= s1_valid_reg;
       d_valid_reg  <= s2_valid_reg;
       w_valid_reg  <= d_valid_reg;
-      v_valid_reg  <= w_valid_reg && w_reread_reg && !w_hold;
+      v_valid_reg  <= w_valid_reg && (w_reread_reg || w_sf_reread) && !w_hold;
       c_valid_reg  <= {c_valid_reg[2:0], w_valid_reg && w_commit_reg};
     end
   end
@@ -598,7 +699,7 @@ module hyl_tag_pipe #(
     s2_head_reg <= s1_head;
     s2_agent_reg <= s1_agent;
     s2_op_reg <= s1_op;
-    s2_way_reg <= s1_way;
+    s2_way_reg <= s1_pass_way;
     s2_wb_index_reg <= s1_wb_index;
     s2_flags_reg <= {s1_fill_err, s1_comp_mode, s1_snp_kept, s1_snp_dirty, s1_snp_data};
     s2_locked_reg <= s1_locked;
@@ -618,13 +719,13 @@ module hyl_tag_pipe #(
     d_hit_reg <= s2_hit;
     d_sel_way_reg <= s2_sel_way;
     d_entry_reg <= s2_sel_entry;
-    d_hit_locked_reg <= s2_locked_reg[s2_hit_way];
+    d_hit_locked_reg <= s2_locked[s2_hit_way];
     d_way_valid_reg <= s2_way_valid;
     d_way_dirty_reg <= s2_way_dirty;
     d_way_empty_reg <= s2_way_empty;
     d_way_excl_reg <= s2_way_excl;
     d_rrpv_reg <= s2_rrpv;
-    d_cand_reg <= s2_allowed_reg & ~s2_locked_reg;
+    d_cand_reg <= s2_allowed_reg & ~s2_locked;
     d_set_wait_reg <= s2_set_wait_reg;
 
     // Decide to write
@@ -642,7 +743,8 @@ module hyl_tag_pipe #(
     w_comp_reg <= a_comp;
     w_commit_reg <= a_commit;
     w_lock_reg <= a_lock;
-    w_way_reg <= (a_act == `HYL_ACT_MISS) ? repl_victim_way : d_sel_way_reg;
+    w_way_reg <= d_write_way;
+    w_llc_way_reg <= d_llc_way;
     w_tag_write_reg <= a_tag_write;
     w_tag_word_reg <= d_tag_word;
     w_repl_write_reg <= a_repl_valid;
@@ -658,14 +760,16 @@ module hyl_tag_pipe #(
     w_need_wb_reg <= a_need_wb;
     w_need_snpq_reg <= a_need_snpq;
     w_mem_read_reg <= a_mem_read;
-    w_reread_reg <= (a_act == `HYL_ACT_MISS) && a_vict;
-    w_commit_cv_reg <= d_in_llc ? a_cv : {`HYL_NUM_CORES{1'b0}};
-    w_commit_excl_reg <= d_in_llc && a_excl;
-    w_commit_dirty_reg <= d_in_llc && a_tag_dirty;
+    w_reread_reg <= (a_act == `HYL_ACT_MISS) && a_vict && !a_sf_reread;
+    w_hit_reg <= d_hit_reg;
+    w_commit_cv_reg <= d_commit_cv;
+    w_commit_excl_reg <= d_commit_excl;
+    w_commit_dirty_reg <= d_commit_dirty;
 
     // Write to victim stage
+    v_filter_reg <= w_sf_reread;
     v_id_reg <= w_id_reg;
-    v_way_reg <= w_way_reg;
+    v_way_reg <= w_llc_way_reg;
     v_req_line_reg <= w_line_reg[SET_W-1:0];
 
     // Commit delay line
@@ -697,7 +801,8 @@ module hyl_tag_pipe #(
   assign w_lock = w_lock_reg;
   assign w_snp_count = w_snp_count_reg;
   assign w_vict = w_vict_reg;
-  assign w_vict_snoop = w_reread_reg;
+  assign w_vict_snoop = w_reread_reg || w_sf_reread;
+  assign w_llc_hit = w_hit_reg;
   assign w_vict_dirty = w_vict_dirty_reg;
   assign w_need_wb = w_need_wb_reg;
   assign w_need_snpq = w_need_snpq_reg;
@@ -706,7 +811,7 @@ module hyl_tag_pipe #(
   assign da_wr_valid = w_take && w_llc_write_reg;
   assign da_wr_bank = w_bank;
   assign da_wr_set = w_line_reg[SET_W-1:2];
-  assign da_wr_way = w_way_reg;
+  assign da_wr_way = w_llc_way_reg;
   assign da_wr_slot = w_id_reg;
 
   assign job0_valid = w_side && w_snoop_reg;
@@ -717,17 +822,19 @@ module hyl_tag_pipe #(
   assign job0_line = w_line_reg;
   assign job0_entry = w_id_reg[`HYL_ENTRY_W-1:0];
 
-  // Victim stage
+  // Victim stage, one cycle after the write stage's re-read of the LLC or
+  // filter victim
   wire [1:0] v_bank = v_req_line_reg[1:0];
   wire [5:0] v_column = {v_bank, v_way_reg};
   wire [TAG_ENTRY_W-1:0] v_entry = tag_rdata[v_column*TAG_ENTRY_W+:TAG_ENTRY_W];
   wire unused_victim_bits = &{1'b0, v_entry[TAG_ENTRY_W-1:TAG_W]};
   wire [`HYL_NUM_CORES-1:0] v_cv;
+  wire [TAG_W-1:0] v_tag = v_filter_reg ? sf_reread_early_tag : v_entry[TAG_W-1:0];
   generate
     if (INCLUSIVE != 0) begin : g_victim_cv
       assign v_cv = v_entry[F_CV+:`HYL_NUM_CORES];
-    end else begin : g_no_victim_cv
-      assign v_cv = {`HYL_NUM_CORES{1'b0}};
+    end else begin : g_victim_filter
+      assign v_cv = v_filter_reg ? sf_reread_early_vector : {`HYL_NUM_CORES{1'b0}};
     end
   endgenerate
 
@@ -743,11 +850,184 @@ module hyl_tag_pipe #(
   assign v_valid      = v_valid_reg;
   assign v_id         = v_id_reg;
   assign v_snp_count  = v_count;
-  assign v_line       = line_of(v_entry[TAG_W-1:0], v_req_line_reg[SET_W-1:0]);
+  assign v_line       = line_of(v_tag, v_req_line_reg);
   assign job1_valid   = v_valid_reg && (v_cv != {`HYL_NUM_CORES{1'b0}});
   assign job1_targets = v_cv;
   assign job1_line    = v_line;
   assign job1_entry   = v_id_reg[`HYL_ENTRY_W-1:0];
+
+  // Snoop filter side of the non-inclusive build
+  generate
+    if (INCLUSIVE == 0) begin : g_filter
+      wire [`HYL_WAYS*TAG_W-1:0] s2_tags;
+      wire [TAG_W-1:0] vw_send_tag;
+      wire [SET_W-1:0] vw_send_set;
+
+      genvar column;
+      for (column = 0; column < `HYL_WAYS; column = column + 1) begin : g_tag
+        assign s2_tags[column*TAG_W+:TAG_W] = s2_row[column*TAG_ENTRY_W+:TAG_W];
+      end
+
+      hyl_filter_pipe #(
+          .SET_W(SET_W)
+      ) u_filter_pipe (
+          .clk              (clk),
+          .rst              (rst),
+          .init_done        (sf_init_done),
+          .arb_valid        (arb_valid),
+          .arb_id           (arb_id),
+          .req_duse         (req_duse),
+          .arb_duse         (arb_duse),
+          .ent_line         (req_line[`HYL_LINE_W*`HYL_ENTRIES-1:0]),
+          .ent_holds        (ent_holds),
+          .req_set_member   (req_set_member),
+          .s1_valid         (s1_valid_reg),
+          .s1_id            (s1_id_reg),
+          .s1_set           (s1_set),
+          .s1_tag           (tag_of(s1_line_reg)),
+          .s1_kind          (s1_kind_reg),
+          .s1_way           (s1_way),
+          .s1_snp_data      (s1_snp_data),
+          .s1_snp_dirty     (s1_snp_dirty),
+          .s1_pass_way      (s1_pass_way),
+          .s1_writer_locked (s1_writer_locked),
+          .s2_way           (s2_way_reg),
+          .s2_way_valid     (s2_way_valid),
+          .s2_tags          (s2_tags),
+          .s2_locked        (s2_locked_reg),
+          .s2_extra_locked  (s2_extra_locked),
+          .s2_use_held      (s2_use_held),
+          .s2_pass_way      (s2_pass_way),
+          .d_valid          (d_take),
+          .d_id             (d_id_reg),
+          .d_hit            (d_hit_reg),
+          .d_tag            (d_entry_reg[TAG_W-1:0]),
+          .repl_victim_found(repl_victim_found),
+          .repl_victim_way  (repl_victim_way),
+          .d_sf_vector      (sf_hit_vector),
+          .d_sf_excl        (sf_hit_excl),
+          .d_sf_fwd         (sf_hit_fwd),
+          .d_sf_hit         (d_sf_hit),
+          .d_sf_hit_locked  (d_sf_hit_locked),
+          .d_sf_free        (d_sf_free),
+          .d_sf_victim      (d_sf_victim),
+          .d_sf_vict_excl   (d_sf_vict_excl),
+          .d_sf_vict_in_llc (d_sf_vict_in_llc),
+          .d_sf_vict_busy   (d_sf_vict_busy),
+          .d_sf_vict_at_fill(d_sf_vict_at_fill),
+          .d_sf_own_in_llc  (d_sf_own_in_llc),
+          .d_sf_state       (d_sf_state),
+          .d_busy           (d_busy),
+          .d_holds          (d_holds),
+          .d_vw_read        (d_vw_read),
+          .d_vw_mine        (d_vw_mine),
+          .d_held_way       (d_held_way),
+          .writer_index     (writer_index),
+          .a_sf_write       (a_sf_write),
+          .a_sf_clear       (a_sf_clear),
+          .a_sf_touch       (a_sf_touch),
+          .a_sf_reread      (a_sf_reread),
+          .a_sf_way_sel     (a_sf_way_sel),
+          .a_sf_state_write (a_sf_state_write),
+          .a_sf_state       (a_sf_state),
+          .a_vw_claim       (a_vw_claim),
+          .a_cv             (a_cv),
+          .a_excl           (a_excl),
+          .a_fwd            (a_fwd),
+          .w_side           (w_side),
+          .w_id             (w_id_reg),
+          .w_set            (w_line_reg[SET_W-1:0]),
+          .w_tag            (tag_of(w_line_reg)),
+          .w_llc_way        (w_llc_way_reg),
+          .w_sf_reread      (w_sf_reread),
+          .v_tag            (sf_reread_early_tag),
+          .v_vector         (sf_reread_early_vector),
+          .vw_wb_ready      (vw_wb_ready),
+          .vw_wb_index      (vw_wb_index),
+          .vw_wb_take       (vw_wb_take),
+          .da_done_valid    (da_done_valid),
+          .da_done_slot     (da_done_slot),
+          .vw_send_free     (vw_send_free),
+          .vw_send_valid    (vw_send_valid),
+          .vw_send_index    (vw_send_index),
+          .vw_send_set      (vw_send_set),
+          .vw_send_tag      (vw_send_tag),
+          .retire_valid     (retire_valid),
+          .retire_entry     (retire_entry),
+          .wake             (sf_wake)
+      );
+
+      assign d_writer_read = d_vw_read;
+      assign vw_send_line  = line_of(vw_send_tag, vw_send_set);
+
+      wire unused_filter = &{1'b0, s2_lookup, a_way_sel};
+    end else begin : g_no_filter
+      assign sf_init_done           = 1'b1;
+      assign arb_duse               = req_duse;
+      assign s1_writer_locked       = {`HYL_WAYS{1'b0}};
+      assign s1_pass_way            = s1_way;
+      assign s2_extra_locked        = {`HYL_WAYS{1'b0}};
+      assign s2_use_held            = !s2_lookup;
+      assign s2_pass_way            = s2_way_reg;
+      assign d_held_way             = {`HYL_WAY_W{1'b0}};
+      assign d_writer_read          = 1'b0;
+      assign writer_index           = {`HYL_WB_W{1'b0}};
+      assign w_sf_reread            = 1'b0;
+      assign sf_hit_vector          = {`HYL_NUM_CORES{1'b0}};
+      assign sf_hit_excl            = 1'b0;
+      assign sf_hit_fwd             = {`HYL_CORE_W{1'b0}};
+      assign sf_reread_early_tag    = {TAG_W{1'b0}};
+      assign sf_reread_early_vector = {`HYL_NUM_CORES{1'b0}};
+      assign d_sf_hit               = 1'b0;
+      assign d_sf_hit_locked        = 1'b0;
+      assign d_sf_free              = 1'b0;
+      assign d_sf_victim            = 1'b0;
+      assign d_sf_vict_excl         = 1'b0;
+      assign d_sf_vict_in_llc       = 1'b0;
+      assign d_sf_vict_busy         = 1'b0;
+      assign d_sf_vict_at_fill      = 1'b0;
+      assign d_sf_own_in_llc        = 1'b0;
+      assign d_sf_state             = 2'd0;
+      assign d_busy                 = 1'b0;
+      assign d_holds                = 1'b0;
+      assign d_vw_read              = 1'b0;
+      assign d_vw_mine              = 1'b0;
+      assign vw_wb_take             = 1'b0;
+      assign vw_send_valid          = 1'b0;
+      assign vw_send_index          = {`HYL_WB_W{1'b0}};
+      assign vw_send_line           = {`HYL_LINE_W{1'b0}};
+      assign sf_wake                = 1'b0;
+
+      wire unused_filter = &{
+        1'b0,
+        a_sf_write,
+        a_sf_clear,
+        a_sf_touch,
+        a_sf_reread,
+        a_sf_way_sel,
+        a_sf_state_write,
+        a_sf_state,
+        a_way_sel,
+        a_vw_claim,
+        a_commit_cv,
+        a_commit_excl,
+        a_commit_dirty,
+        vw_wb_ready,
+        vw_wb_index,
+        vw_send_free,
+        retire_valid,
+        retire_entry,
+        da_done_slot,
+        v_filter_reg,
+        sf_hit_vector,
+        sf_hit_excl,
+        sf_hit_fwd,
+        sf_reread_early_tag,
+        sf_reread_early_vector,
+        d_held_way
+      };
+    end
+  endgenerate
 
   // Commit four cycles after the write stage, with the data read's error status
   wire [COMMIT_W-1:0] c_out = c_data_reg[3];
@@ -770,7 +1050,7 @@ module hyl_tag_pipe #(
       wire w_write_here = w_take && w_tag_write_reg && (w_bank == b);
       wire w_reread_here = w_side && w_reread_reg && (w_bank == b);
       wire w_repl_here = w_side && w_repl_write_reg && (w_bank == b);
-      wire [`HYL_WAYS-1:0] w_way_bit = {{(`HYL_WAYS - 1) {1'b0}}, 1'b1} << w_way_reg;
+      wire [`HYL_WAYS-1:0] w_way_bit = {{(`HYL_WAYS - 1) {1'b0}}, 1'b1} << w_llc_way_reg;
 
       assign tag_ce[b*`HYL_WAYS+:`HYL_WAYS] = initializing ? {`HYL_WAYS{1'b1}} :
           s1_here ? {`HYL_WAYS{1'b1}} : (w_write_here || w_reread_here) ? w_way_bit :

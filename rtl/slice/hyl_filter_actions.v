@@ -1,0 +1,571 @@
+`include "hyl_defs.vh"
+
+// Action table of the non-inclusive build, where presence comes from the
+// snoop filter. A request first settles its filter way (a hit, a free way, or
+// a victim that it back-invalidates while holding the LLC way it will fill),
+// then fills the LLC if the line is absent, and only then snoops and grants.
+// Each step is one tracker phase, and the entry's filter state tells a pass
+// which step it ends.
+module hyl_filter_actions (
+    // Pass at decide
+    input wire [   `HYL_PASS_W-1:0] d_kind,
+    input wire [               2:0] d_op,
+    input wire [  `HYL_AGENT_W-1:0] d_agent,
+    input wire                      d_head,
+    input wire                      d_hit,
+    input wire                      d_hit_locked,
+    input wire                      d_valid_bit,
+    input wire                      d_dirty_bit,
+    input wire [`HYL_NUM_CORES-1:0] d_cv,
+    input wire                      d_excl,
+    input wire [   `HYL_CORE_W-1:0] d_fwd,
+    input wire                      d_set_wait,
+    input wire                      d_victim_found,
+    input wire                      d_vict_valid,
+    input wire                      d_vict_dirty,
+    input wire                      d_snp_data,
+    input wire                      d_snp_dirty,
+    input wire                      d_snp_kept,
+    input wire                      d_comp_mode,
+    input wire                      d_fill_err,
+
+    // Filter lookup, the entry's filter state and the victim writer
+    input wire       d_sf_hit,
+    input wire       d_sf_hit_locked,
+    input wire       d_sf_free,
+    input wire       d_sf_victim,
+    input wire       d_sf_vict_excl,
+    input wire       d_sf_vict_in_llc,
+    input wire       d_sf_vict_busy,
+    input wire       d_sf_vict_at_fill,
+    input wire       d_sf_own_in_llc,
+    input wire [1:0] d_sf_state,
+    input wire       d_busy,
+    input wire       d_holds,
+    input wire       d_vw_read,
+    input wire       d_vw_mine,
+
+    output reg  [    `HYL_ACT_W-1:0] a_act,
+    output reg  [   `HYL_WAIT_W-1:0] a_reason,
+    output reg                       a_retry_ok,
+    output reg  [               1:0] a_grant,
+    output reg                       a_llc_read,
+    output reg                       a_llc_write,
+    output reg                       a_deliver,
+    output reg                       a_comp,
+    output reg                       a_commit,
+    output reg                       a_lock,
+    output reg                       a_tag_write,
+    output reg                       a_tag_new,
+    output reg                       a_tag_valid,
+    output reg                       a_tag_dirty,
+    output wire [`HYL_NUM_CORES-1:0] a_cv,
+    output wire                      a_excl,
+    output wire [   `HYL_CORE_W-1:0] a_fwd,
+    output reg                       a_snoop,
+    output reg  [`HYL_NUM_CORES-1:0] a_snp_targets,
+    output reg                       a_snp_primary_valid,
+    output reg  [   `HYL_CORE_W-1:0] a_snp_primary,
+    output reg  [               1:0] a_snp_primary_op,
+    output reg  [               3:0] a_snp_count,
+    output reg                       a_vict,
+    output reg                       a_vict_dirty,
+    output reg                       a_need_wb,
+    output reg                       a_need_snpq,
+    output reg                       a_mem_read,
+    output reg                       a_repl_valid,
+    output reg  [               1:0] a_repl_op,
+
+    // Filter write, entry state and ways for the write stage
+    output reg                       a_sf_write,
+    output reg                       a_sf_clear,
+    output reg                       a_sf_touch,
+    output reg                       a_sf_reread,
+    output reg  [               1:0] a_sf_way_sel,
+    output reg                       a_sf_state_write,
+    output reg  [               1:0] a_sf_state,
+    output reg  [               1:0] a_way_sel,
+    output reg                       a_vw_claim,
+    output wire [`HYL_NUM_CORES-1:0] a_commit_cv,
+    output wire                      a_commit_excl,
+    output wire                      a_commit_dirty
+);
+
+  localparam [1:0] REPL_HIT = 2'd0;
+  localparam [1:0] REPL_VICTIM = 2'd1;
+  localparam [1:0] REPL_FILL = 2'd2;
+
+  localparam [2:0] MODE_KEEP = 3'd0;
+  localparam [2:0] MODE_EXCL = 3'd1;
+  localparam [2:0] MODE_SHARE = 3'd2;
+  localparam [2:0] MODE_OWNER_SHARE = 3'd3;
+  localparam [2:0] MODE_REMOVE = 3'd4;
+
+  // Filter state of an entry, kept by the pipeline
+  localparam [1:0] SF_NONE = 2'd0;
+  localparam [1:0] SF_OWN = 2'd1;
+  localparam [1:0] SF_REDO = 2'd2;
+  localparam [1:0] SF_EVICT = 2'd3;
+
+  // Filter way for the write stage: the entry's own, the hit way, the victim
+  localparam [1:0] SFW_OWN = 2'd0;
+  localparam [1:0] SFW_HIT = 2'd1;
+  localparam [1:0] SFW_VICTIM = 2'd2;
+
+  // LLC way for the write stage: the pass's way (hit, held or the filter
+  // victim's), the replacement victim, or the way the entry holds
+  localparam [1:0] WAY_PASS = 2'd0;
+  localparam [1:0] WAY_VICTIM = 2'd1;
+  localparam [1:0] WAY_HELD = 2'd2;
+
+  // Requester and presence
+  wire is_core = !d_agent[`HYL_AGENT_W-1];
+  wire [`HYL_CORE_W-1:0] req_id = d_agent[`HYL_CORE_W-1:0];
+  wire [`HYL_NUM_CORES-1:0] req_bit = is_core ? ({{(`HYL_NUM_CORES - 1) {1'b0}}, 1'b1} << req_id) :
+      {`HYL_NUM_CORES{1'b0}};
+  wire [`HYL_NUM_CORES-1:0] presence = d_sf_hit ? d_cv : {`HYL_NUM_CORES{1'b0}};
+  wire presence_excl = d_sf_hit && d_excl;
+  wire [`HYL_NUM_CORES-1:0] others = presence & ~req_bit;
+  wire any_other = others != {`HYL_NUM_CORES{1'b0}};
+  wire present = (presence & req_bit) != {`HYL_NUM_CORES{1'b0}};
+  wire fwd_other = others[d_fwd];
+  wire owner_case = presence_excl && any_other;
+
+  reg [`HYL_CORE_W-1:0] owner_id;
+  reg [3:0] other_count;
+  integer core;
+
+  always @(*) begin
+    owner_id    = {`HYL_CORE_W{1'b0}};
+    other_count = 4'd0;
+    for (core = `HYL_NUM_CORES - 1; core >= 0; core = core - 1) begin
+      if (others[core]) begin
+        owner_id    = core[`HYL_CORE_W-1:0];
+        other_count = other_count + 1'b1;
+      end
+    end
+  end
+
+  wire is_read_shared = d_op == `HYL_REQ_READ_SHARED;
+  wire is_upgrade = d_op == `HYL_REQ_UPGRADE;
+  wire is_writeback = d_op[1:0] == `HYL_URSP_WRITE_BACK;
+  wire upgrade_comp = is_upgrade && present;
+  wire owner_writeback = is_writeback && presence_excl && present;
+
+  // Whether the table sends the request's own snoops
+  wire need_snoop = upgrade_comp ? any_other :
+      is_read_shared ? (owner_case || (any_other && fwd_other)) : any_other;
+
+  // The filter entry holds our line, or is a way that this entry owns
+  wire owned = d_sf_state != SF_NONE;
+
+  // Presence after the transaction
+  reg [2:0] pmode;
+  reg err_grant;
+  wire [`HYL_NUM_CORES-1:0] mode_cv;
+  wire mode_excl;
+
+  hyl_presence u_presence (
+      .cv_in       (presence),
+      .excl_in     (presence_excl),
+      .fwd_in      (d_fwd),
+      .requester   (req_bit),
+      .requester_id(req_id),
+      .mode        (pmode),
+      .kept        (d_snp_kept),
+      .cv_out      (mode_cv),
+      .excl_out    (mode_excl),
+      .fwd_out     (a_fwd)
+  );
+
+  // Read data with err leaves the requester out
+  assign a_cv = err_grant ? (mode_cv & ~req_bit) : mode_cv;
+  assign a_excl = mode_excl && !err_grant;
+
+  assign a_commit_cv = !a_sf_write ? presence : a_sf_clear ? {`HYL_NUM_CORES{1'b0}} : a_cv;
+  assign a_commit_excl = !a_sf_write ? presence_excl : !a_sf_clear && a_excl;
+  assign a_commit_dirty = a_tag_write ? (a_tag_valid && a_tag_dirty) : (d_hit && d_dirty_bit);
+
+  // Request decision, shared by the first pass and by the passes that come
+  // back after a filter eviction
+  reg decide;
+  reg park;
+  reg park_retry;
+
+  always @(*) begin
+    a_act               = `HYL_ACT_NOP;
+    a_reason            = `HYL_WAIT_SET;
+    a_retry_ok          = 1'b0;
+    a_grant             = `HYL_GRANT_NONE;
+    a_llc_read          = 1'b0;
+    a_llc_write         = 1'b0;
+    a_deliver           = 1'b0;
+    a_comp              = 1'b0;
+    a_commit            = 1'b0;
+    a_lock              = 1'b0;
+    a_tag_write         = 1'b0;
+    a_tag_new           = 1'b0;
+    a_tag_valid         = d_valid_bit;
+    a_tag_dirty         = d_dirty_bit;
+    pmode               = MODE_KEEP;
+    err_grant           = 1'b0;
+    a_snoop             = 1'b0;
+    a_snp_targets       = others;
+    a_snp_primary_valid = 1'b0;
+    a_snp_primary       = owner_id;
+    a_snp_primary_op    = `HYL_SNP_INV;
+    a_snp_count         = other_count;
+    a_vict              = 1'b0;
+    a_vict_dirty        = 1'b0;
+    a_need_wb           = 1'b0;
+    a_need_snpq         = 1'b0;
+    a_mem_read          = 1'b0;
+    a_repl_valid        = 1'b0;
+    a_repl_op           = REPL_HIT;
+    a_sf_write          = 1'b0;
+    a_sf_clear          = 1'b0;
+    a_sf_touch          = 1'b0;
+    a_sf_reread         = 1'b0;
+    a_sf_way_sel        = SFW_OWN;
+    a_sf_state_write    = 1'b0;
+    a_sf_state          = SF_OWN;
+    a_way_sel           = WAY_PASS;
+    a_vw_claim          = 1'b0;
+    decide              = 1'b0;
+    park                = 1'b0;
+    park_retry          = 1'b0;
+
+    case (d_kind)
+      `HYL_PASS_REQ: begin
+        decide = d_head;
+      end
+
+      `HYL_PASS_SNPDONE: begin
+        if (d_sf_state == SF_EVICT) begin
+          // The victim's holders have answered. Dirty data means an exclusive
+          // victim whose line sits in the LLC way this pass selected.
+          a_sf_state_write = 1'b1;
+          if (d_snp_data && d_snp_dirty && !is_read_shared) begin
+            // No data slot on this pass: the fill pass places the data
+            a_act      = `HYL_ACT_MISS;
+            a_lock     = 1'b1;
+            a_way_sel  = WAY_HELD;
+            a_sf_state = SF_EVICT;
+          end else if (d_snp_data && d_snp_dirty) begin
+            a_sf_write  = 1'b1;
+            a_sf_clear  = 1'b1;
+            a_llc_write = 1'b1;
+            a_tag_write = 1'b1;
+            a_tag_valid = 1'b1;
+            a_tag_dirty = 1'b1;
+            a_act       = `HYL_ACT_SNOOP;
+            a_snp_count = 4'd0;
+            a_lock      = 1'b1;
+            a_way_sel   = WAY_HELD;
+            a_sf_state  = SF_REDO;
+          end else begin
+            a_sf_write = 1'b1;
+            a_sf_clear = 1'b1;
+            decide     = 1'b1;
+          end
+        end else if (d_sf_state == SF_REDO) begin
+          decide = 1'b1;
+        end else begin
+          // Own snoops answered
+          a_act            = `HYL_ACT_GRANT;
+          a_commit         = 1'b1;
+          a_lock           = 1'b1;
+          a_sf_write       = 1'b1;
+          a_sf_touch       = 1'b1;
+          a_sf_state_write = 1'b1;
+          if (is_upgrade && d_comp_mode) begin
+            // The Upgrade may hold no LLC way, so its way is left as it is
+            a_lock  = 1'b0;
+            a_grant = `HYL_GRANT_E;
+            a_comp  = 1'b1;
+            pmode   = MODE_EXCL;
+          end else begin
+            // A failed fill left the way invalid, and the slot holds the error data
+            a_deliver  = d_snp_data || !d_valid_bit;
+            a_llc_read = !d_snp_data && d_valid_bit;
+            err_grant  = !d_snp_data && !d_valid_bit;
+            if (is_read_shared) begin
+              a_grant = (owner_case && !d_snp_kept) ? `HYL_GRANT_E : `HYL_GRANT_F;
+              pmode   = owner_case ? MODE_OWNER_SHARE : MODE_SHARE;
+              if (d_snp_data && d_snp_dirty) begin
+                a_llc_write = 1'b1;
+                a_tag_write = 1'b1;
+                a_tag_new   = !d_valid_bit;
+                a_tag_valid = 1'b1;
+                a_tag_dirty = 1'b1;
+              end
+            end else begin
+              a_grant = (d_snp_data && d_snp_dirty) ? `HYL_GRANT_M : `HYL_GRANT_E;
+              pmode   = MODE_EXCL;
+            end
+            if (err_grant) begin
+              a_grant = `HYL_GRANT_NONE;
+            end
+          end
+        end
+      end
+
+      `HYL_PASS_FILL: begin
+        a_lock = 1'b1;
+        if (d_sf_state == SF_EVICT) begin
+          // The victim is settled: its dirty data either went to memory or
+          // comes from this entry's slot into the victim's own LLC way
+          a_sf_write       = 1'b1;
+          a_sf_clear       = 1'b1;
+          a_llc_write      = d_sf_own_in_llc;
+          a_tag_write      = d_sf_own_in_llc;
+          a_tag_valid      = 1'b1;
+          a_tag_dirty      = 1'b1;
+          a_act            = `HYL_ACT_SNOOP;
+          a_snp_count      = 4'd0;
+          a_way_sel        = WAY_HELD;
+          a_sf_state_write = 1'b1;
+          a_sf_state       = SF_REDO;
+        end else begin
+          // Demand fill, then the request's own snoops or its grant
+          a_tag_write  = 1'b1;
+          a_tag_new    = 1'b1;
+          a_tag_valid  = !d_fill_err;
+          a_tag_dirty  = 1'b0;
+          a_llc_write  = !d_fill_err;
+          a_repl_valid = !d_fill_err;
+          a_repl_op    = REPL_FILL;
+          if (need_snoop) begin
+            a_act       = `HYL_ACT_SNOOP;
+            a_snoop     = 1'b1;
+            a_need_snpq = 1'b1;
+            a_comp      = upgrade_comp;
+            if (is_read_shared && !upgrade_comp) begin
+              a_snp_targets       = owner_case ? others : others & req_bit_of(d_fwd);
+              a_snp_primary_valid = 1'b1;
+              a_snp_primary       = owner_case ? owner_id : d_fwd;
+              a_snp_primary_op    = `HYL_SNP_SHARED;
+              a_snp_count         = 4'd1;
+            end else if (!upgrade_comp) begin
+              a_snp_primary_valid = presence_excl || fwd_other;
+              a_snp_primary       = presence_excl ? owner_id : d_fwd;
+              a_snp_primary_op    = `HYL_SNP_UNIQUE;
+            end
+          end else begin
+            a_act            = `HYL_ACT_GRANT;
+            a_commit         = 1'b1;
+            a_sf_write       = 1'b1;
+            a_sf_touch       = 1'b1;
+            a_sf_state_write = 1'b1;
+            if (upgrade_comp) begin
+              a_grant = `HYL_GRANT_E;
+              a_comp  = 1'b1;
+              pmode   = MODE_EXCL;
+            end else begin
+              a_deliver = 1'b1;
+              err_grant = d_fill_err;
+              a_grant   = d_fill_err ? `HYL_GRANT_NONE : (is_read_shared && any_other) ?
+                  `HYL_GRANT_F : `HYL_GRANT_E;
+              pmode = is_read_shared ? MODE_SHARE : MODE_EXCL;
+            end
+          end
+        end
+      end
+
+      `HYL_PASS_VICT: begin
+        a_act = `HYL_ACT_DONE;
+      end
+
+      `HYL_PASS_EVICT: begin
+        if (!d_head) begin
+          a_act = `HYL_ACT_NOP;
+        end else if (d_vw_read) begin
+          // This pass lends its data slot to the victim writer, whose line is clean from now
+          a_tag_write = 1'b1;
+          a_tag_valid = 1'b1;
+          a_tag_dirty = 1'b0;
+        end else if (d_vw_mine) begin
+          a_act = `HYL_ACT_NOP;
+        end else if ((d_sf_hit && d_sf_hit_locked) || (owner_writeback && d_hit && d_hit_locked)) begin
+          // Held back until the victim's holders have answered from their buffers
+          a_act      = `HYL_ACT_PARK;
+          a_retry_ok = 1'b1;
+        end else if (owner_writeback && !d_hit && !d_victim_found) begin
+          a_act      = `HYL_ACT_PARK;
+          a_retry_ok = 1'b1;
+        end else if (owner_writeback && !d_hit && d_vict_valid && d_vict_dirty) begin
+          // The victim goes to memory first, through the victim writer
+          a_vw_claim = 1'b1;
+          a_way_sel  = WAY_VICTIM;
+        end else begin
+          a_act    = `HYL_ACT_GRANT;
+          a_commit = 1'b1;
+          if (d_sf_hit) begin
+            a_sf_write   = 1'b1;
+            a_sf_way_sel = SFW_HIT;
+            pmode        = MODE_REMOVE;
+          end
+          if (owner_writeback) begin
+            a_llc_write = 1'b1;
+            a_tag_write = 1'b1;
+            a_tag_valid = 1'b1;
+            a_tag_dirty = 1'b1;
+            if (!d_hit) begin
+              a_tag_new    = 1'b1;
+              a_way_sel    = WAY_VICTIM;
+              a_repl_valid = 1'b1;
+              a_repl_op    = REPL_FILL;
+            end
+          end
+        end
+      end
+
+      default: begin
+        // Drop the requester after an uncorrectable LLC read
+        a_act = `HYL_ACT_DONE;
+        if (d_sf_hit) begin
+          a_sf_write   = 1'b1;
+          a_sf_way_sel = SFW_HIT;
+          pmode        = MODE_REMOVE;
+        end
+      end
+    endcase
+
+    if (decide) begin
+      if ((d_hit && d_hit_locked) || (d_sf_hit && d_sf_hit_locked)) begin
+        // The line is a victim being replaced or back-invalidated
+        park       = 1'b1;
+        park_retry = 1'b1;
+      end else if (((!owned && !d_sf_hit) || !d_hit) && d_set_wait && !d_busy) begin
+        // Older waiters for a way in this set go first
+        park = 1'b1;
+      end else if (!owned && !d_sf_hit && !d_sf_free && d_sf_victim) begin
+        // Back-invalidate a filter victim first. From this pass on the entry
+        // holds its hit or the LLC way it will fill, so it keeps its age among
+        // the waiters of the set.
+        if ((!d_hit && !d_victim_found) || (d_sf_vict_in_llc && d_sf_vict_busy)) begin
+          park       = 1'b1;
+          park_retry = 1'b1;
+        end else begin
+          a_lock           = 1'b1;
+          a_need_snpq      = 1'b1;
+          a_sf_reread      = 1'b1;
+          a_sf_way_sel     = SFW_VICTIM;
+          a_sf_state_write = 1'b1;
+          a_way_sel        = d_hit ? WAY_PASS : WAY_VICTIM;
+          if (d_sf_vict_at_fill) begin
+            // The victim's line sits in the way this miss fills, so its dirty
+            // data goes to memory like an LLC victim's, beside the memory read
+            a_act        = `HYL_ACT_MISS;
+            a_mem_read   = 1'b1;
+            a_repl_valid = 1'b1;
+            a_repl_op    = REPL_VICTIM;
+            a_vict       = 1'b1;
+            a_vict_dirty = d_vict_valid && d_vict_dirty;
+            a_need_wb    = d_sf_vict_excl || (d_vict_valid && d_vict_dirty);
+            a_sf_state   = SF_OWN;
+          end else if (d_sf_vict_excl && !d_sf_vict_in_llc) begin
+            // Dirty data of a victim outside the LLC goes to memory
+            a_act      = `HYL_ACT_MISS;
+            a_vict     = 1'b1;
+            a_need_wb  = 1'b1;
+            a_sf_state = SF_EVICT;
+          end else begin
+            // The count is replaced when the victim entry is read back
+            a_act       = `HYL_ACT_SNOOP;
+            a_snp_count = 4'd1;
+            a_sf_state  = SF_EVICT;
+          end
+        end
+      end else if (!owned && !d_sf_hit && !d_sf_free) begin
+        // Every filter way of the set is locked
+        park       = 1'b1;
+        park_retry = 1'b1;
+      end else begin
+        a_sf_way_sel = owned ? SFW_OWN : d_sf_hit ? SFW_HIT : SFW_VICTIM;
+        if (owned) begin
+          // Whatever this pass decides, the entry keeps its way
+          a_sf_state_write = 1'b1;
+        end
+        if (!d_hit && !upgrade_comp) begin
+          // Fill the LLC first, so the snoops and the grant find the line
+          // there. An Upgrade of a present copy needs no data and fills nothing.
+          if (!d_victim_found) begin
+            park       = 1'b1;
+            park_retry = 1'b1;
+          end else begin
+            a_act            = `HYL_ACT_MISS;
+            a_lock           = 1'b1;
+            a_mem_read       = 1'b1;
+            a_repl_valid     = 1'b1;
+            a_repl_op        = REPL_VICTIM;
+            a_vict           = d_vict_valid && d_vict_dirty;
+            a_vict_dirty     = d_vict_valid && d_vict_dirty;
+            a_need_wb        = d_vict_valid && d_vict_dirty;
+            a_way_sel        = WAY_VICTIM;
+            a_sf_state_write = 1'b1;
+          end
+        end else begin
+          a_lock           = d_hit;
+          a_repl_valid     = d_hit;
+          a_sf_state_write = 1'b1;
+          if (need_snoop) begin
+            a_act       = `HYL_ACT_SNOOP;
+            a_snoop     = 1'b1;
+            a_need_snpq = 1'b1;
+            a_comp      = upgrade_comp;
+            if (is_read_shared && !upgrade_comp) begin
+              a_snp_targets       = owner_case ? others : others & req_bit_of(d_fwd);
+              a_snp_primary_valid = 1'b1;
+              a_snp_primary       = owner_case ? owner_id : d_fwd;
+              a_snp_primary_op    = `HYL_SNP_SHARED;
+              a_snp_count         = 4'd1;
+            end else if (!upgrade_comp) begin
+              a_snp_primary_valid = presence_excl || fwd_other;
+              a_snp_primary       = presence_excl ? owner_id : d_fwd;
+              a_snp_primary_op    = `HYL_SNP_UNIQUE;
+            end
+          end else begin
+            a_act      = `HYL_ACT_GRANT;
+            a_commit   = 1'b1;
+            a_sf_write = 1'b1;
+            a_sf_clear = 1'b0;
+            a_sf_touch = 1'b1;
+            if (upgrade_comp) begin
+              a_grant = `HYL_GRANT_E;
+              a_comp  = 1'b1;
+              pmode   = MODE_EXCL;
+            end else begin
+              a_llc_read = 1'b1;
+              a_grant    = (is_read_shared && any_other) ? `HYL_GRANT_F : `HYL_GRANT_E;
+              pmode      = is_read_shared ? MODE_SHARE : MODE_EXCL;
+            end
+          end
+        end
+      end
+
+      // An entry that must wait lets go of its LLC way first, so no parked
+      // entry holds a way that another one needs. It comes back to decide.
+      if (park && d_holds) begin
+        a_act            = `HYL_ACT_SNOOP;
+        a_snp_count      = 4'd0;
+        a_lock           = 1'b0;
+        a_repl_valid     = 1'b0;
+        a_sf_state_write = 1'b1;
+        a_sf_state       = SF_REDO;
+      end else if (park) begin
+        a_act        = `HYL_ACT_PARK;
+        a_retry_ok   = park_retry;
+        a_repl_valid = 1'b0;
+      end
+    end
+  end
+
+  function [`HYL_NUM_CORES-1:0] req_bit_of;
+    input [`HYL_CORE_W-1:0] id;
+    begin
+      req_bit_of = {{(`HYL_NUM_CORES - 1) {1'b0}}, 1'b1} << id;
+    end
+  endfunction
+
+endmodule
