@@ -293,10 +293,8 @@ core-valid vector, the exclusive bit and a 3-bit forwarder ID. It is read
 with the tag in S2 and written with the tag in W.
 
 In the non-inclusive build the LLC tag keeps only tag, valid and dirty, and
-the presence moves to ``hyl_snoop_filter``. That module is written and has
-its own unit test, but the slice does not instantiate it yet, so what
-follows about its use in a pass is taken from the plan, and only its
-internals are taken from the code. The filter has 1,024 sets of 12 ways.
+the presence moves to ``hyl_snoop_filter``. The filter has 1,024 sets of 12
+ways.
 Like the tag array, it is banked by set[1:0] and stored one macro column per
 way, with one entry of tag, vector, exclusive bit and forwarder (41 bits) per
 column, plus a separate NRU row per bank. A lookup reads its bank in S1 and
@@ -308,14 +306,23 @@ back-invalidation (the entry comes back at W+2). A touch sets the way's NRU
 bit and, when that would set all twelve, clears the others. An entry with
 an all-zero vector is invalid, so the filter needs no valid bit.
 
-By the plan, a request pass looks up the LLC and the filter together, the
-transaction table applies to the filter's presence, a filter miss allocates
-an entry for the requester, and a filter victim is back-invalidated by the
-requesting entry as an LLC victim is in the inclusive build. Only core
-WriteBacks and demand misses allocate LLC ways, and dirty data returned for
-a filter victim goes into the LLC only where the line is already present,
-otherwise to memory through a writeback buffer entry reserved before the
-snoops.
+A request pass looks up the LLC and the filter together
+(``hyl_filter_pipe``). In the second SRAM cycle the filter row is matched
+against the LLC row, so the pass knows where a filter victim's line sits in
+the LLC, and the LLC ways of victims under back-invalidation stay locked.
+The action table of this build (``hyl_filter_actions``) works in steps, one
+tracker phase each: a request first settles its filter way (a hit, a free
+way, or a victim that it back-invalidates while holding the LLC way it will
+fill), then fills the LLC if the line is absent, and only then snoops and
+grants. ``hyl_filter_ctl`` keeps the filter way and step of every entry, and
+the ways other entries hold in a set form the filter's lock mask. Only core
+WriteBacks and demand misses allocate LLC ways. Dirty data returned for a
+filter victim goes into the LLC only where the line is present and its way
+is not being replaced, otherwise to memory through a writeback buffer entry
+reserved before the snoops. A WriteBack that allocates an LLC way with a
+dirty victim hands the victim to ``hyl_victim_writer``, which reads it into
+its own buffer slot and sends it to memory, one victim at a time, with the
+victim way locked until the send.
 
 Data array and data buffer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -369,10 +376,8 @@ Memory handler and ports
 against writes in progress, and sends them through a one-entry output stage
 with at most 28 outstanding. Read data goes straight into the entry's buffer
 slot, both halves in one cycle, and the tracker hears of it in the next
-cycle. In the current RTL the output stage accepts a new read only once it
-is empty, so a slice issues at most one read every two cycles, and a read
-held by a hazard also holds the reads behind it. Both points belong to the
-throughput work that is in progress.
+cycle. A read held by a read-after-write hazard also holds the reads behind
+it in the queue.
 
 The writeback buffer has eight entries, each in state ``FREE``,
 ``RESERVED`` or ``SENT``. A miss reserves one before it sends any
@@ -753,8 +758,6 @@ The following parts of the plan are not built.
   connected, but ``cfg_io_mask`` is unused in the slice, an I/O request is
   decided as a ReadUnique from an agent without a presence bit, and IoCommit
   and IoCancel are accepted and dropped.
-- The snoop filter is not connected, so the non-inclusive build has no
-  presence and never snoops or back-invalidates.
 - The maintenance walker (``hyl_maint_walker``) does not exist, as the
   specification states ("Maintenance").
 
