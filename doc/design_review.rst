@@ -4,8 +4,7 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through it and reported faults they could show.
 The first twelve rows come from that review and the last five from a second
-one. A test named here is a ``make test`` case. "Planned" means the test is
-not written yet, and the row is not covered by a test until it is. Model runs
+one. A test named here is a ``make test`` case. Model runs
 are ``make model`` runs, and the superseded rule that each one replays is
 listed in the models document.
 
@@ -28,7 +27,7 @@ listed in the models document.
        the LLC (to memory in the non-inclusive build on an LLC miss).
        ReadUnique grants M exactly when the data came dirty.
      - ``t_wb_cross_snoop``, message model (``OLD_WB_BUFFER_CLEAN``, both
-       builds), case ``model_wb_buffer_dirty_flag`` (planned)
+       builds), ``t_model_wb_buffer_dirty_flag`` (passes in both builds)
    * - 2
      - An I/O read snoops an M owner with SnpOnce. The response can only say
        I or S, so presence loses the owner and its later WriteBack is dropped,
@@ -36,10 +35,11 @@ listed in the models document.
      - data corruption
      - The SnpOnce response says "unchanged" and never changes presence, also
        when it comes from a writeback buffer.
-     - ``t_ioread_owner_m`` (planned), message model
-       (``OLD_SNPONCE_CHANGES_PRESENCE``, ``OLD_SNPONCE_BUFFER_ANSWERS_I``),
-       cases ``model_snponce_owner_presence`` and
-       ``model_snponce_writeback_buffer`` (planned)
+     - Message model (``OLD_SNPONCE_CHANGES_PRESENCE``,
+       ``OLD_SNPONCE_BUFFER_ANSWERS_I``). ``t_io_read``,
+       ``t_model_snponce_owner_presence`` and
+       ``t_model_snponce_writeback_buffer`` fail, because the slices do not
+       serve I/O requests yet (known issue).
    * - 3
      - Both I/O ways are taken by younger acquired writes of one ID that wait
        to commit behind an older write, which waits for an I/O way (or behind
@@ -47,9 +47,9 @@ listed in the models document.
      - deadlock
      - Writes with one ID are acquired one at a time, and each commits as soon
        as its IoReady arrives. A zero I/O mask is refused.
-     - Random I/O writes with one and many IDs on one set (planned), pipeline
-       model (``OLD_IO_COMMIT_IN_ORDER``), case ``model_io_commit_order``
-       (planned)
+     - Pipeline model (``OLD_IO_COMMIT_IN_ORDER``). ``t_io_order``,
+       ``t_io_mixed`` and ``t_model_io_commit_order`` fail, because the slices
+       do not serve I/O requests yet (known issue).
    * - 4
      - Non-inclusive build, one-way class mask. A miss holds the only way for
        its fill and back-invalidates a filter victim held M, whose dirty data
@@ -65,25 +65,25 @@ listed in the models document.
      - hang
      - Wake events are matched against the passes in flight, and a pass whose
        park reason fired during its flight returns to arbitration.
-     - ``t_wake_race`` (planned), ``t_one_way_mask``, pipeline model
-       (``OLD_NO_WAKE_MATCH_IN_FLIGHT``), case ``model_wake_in_flight``
-       (planned)
+     - ``t_model_wake_in_flight``, ``t_one_way_mask``,
+       ``t_mask_change_locked``, pipeline model
+       (``OLD_NO_WAKE_MATCH_IN_FLIGHT``)
    * - 6
      - A miss back-invalidates victim V, whose dirty data goes to memory. The
        miss's memory read fails, nothing is filled, and V's stale LLC copy is
        served to the next reader.
      - data corruption
      - The fill always writes the victim way, with the new line or as invalid.
-     - ``t_victim_read_error`` (planned), message model
-       (``OLD_VICTIM_KEPT_ON_READ_ERROR``), case
-       ``model_victim_fill_read_error`` (planned)
+     - ``t_model_victim_fill_read_error``, ``t_mem_read_err``, message model
+       (``OLD_VICTIM_KEPT_ON_READ_ERROR``)
    * - 7
      - Two hits on one data bank arbitrated in consecutive cycles collide in
        the second row's cycle.
      - data corruption
      - A pass that uses the data array holds its bank for two cycles.
-     - ``t_bank_collision`` (planned), bound assertion, pipeline model (data
-       bank assertion)
+     - Bound assertions in the data array and tag pipeline checkers, run in
+       every test, ``t_uniform_hits``, pipeline model (data bank assertion).
+       A directed test that aims hits at one bank is not written.
    * - 8
      - The hit path missed the write stage and the wait for beat 1, giving 17
        or 18 cycles.
@@ -126,8 +126,8 @@ listed in the models document.
      - A filter victim locks its line's LLC way until the dirty data is
        placed. If a fill (also its own) already holds that way, the data goes
        to memory and the way is left to the fill.
-     - Message model (``OLD_SNOOP_DATA_INTO_REPLACED_WAY``), case
-       ``model_filter_victim_replaced_way`` (planned)
+     - Message model (``OLD_SNOOP_DATA_INTO_REPLACED_WAY``),
+       ``t_model_filter_victim_replaced_way``
    * - 14
      - Both cores' read-data buffers are full and each needs to evict before
        installing. The WriteBacks wait behind active ReadUniques whose data
@@ -145,8 +145,9 @@ listed in the models document.
      - data corruption
      - The current line carries ``err``. The bridge sends IoCancel and answers
        SLVERR, and the slice writes nothing and retires the entry on IoCancel.
-     - Message model (``OLD_IOREADY_WITHOUT_ERROR``), case
-       ``model_io_partial_read_error`` (planned)
+     - Message model (``OLD_IOREADY_WITHOUT_ERROR``), the I/O bridge's unit
+       test. ``t_model_io_partial_read_error`` fails, because the slices do
+       not serve I/O requests yet (known issue).
    * - 16
      - One-way class mask. A woken entry loses the freed way to a new request
        again and again, so it never retires.
@@ -155,7 +156,7 @@ listed in the models document.
        waiters in age order. A new request that needs a resource with an older
        parked or woken waiter parks behind it.
      - ``t_one_way_mask``, pipeline model (``OLD_NO_AGE_ORDER``, retirement
-       bound), case ``model_memory_slot_age_order`` (planned)
+       bound), ``t_model_memory_slot_age_order``
    * - 17
      - Clean and flush do not say what happens to dirty data in the cores'
        L2s, so a flush can leave the newest data in an L2 while memory is
@@ -164,5 +165,5 @@ listed in the models document.
      - Maintenance rows in the transaction table: look up LLC and filter,
        SnpShared to an exclusive owner for clean, SnpInv to every holder for
        flush, and write the newest data to memory before reporting done.
-     - Directed clean and flush tests with lines held M (planned). Not in the
-       models.
+     - Not covered. Maintenance is not built, and the directed clean and
+       flush tests with lines held M are not written. Not in the models.
