@@ -97,14 +97,15 @@ which tool runs each step.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Unloaded read hit, request to first data beat | 18 cycles | 15 cycles | `make test` (t_hit_latency) |
-| Uniform random read hits, eight cores, share of port bandwidth | 80% | 90.5% | `make test` (t_uniform_hits) |
-| Streaming misses, clean victims, share of both memory ports | 85% | 94.9% inclusive, 92.8% non-inclusive | `make test` (t_stream_clean) |
-| Streaming misses, dirty victims | 85% | 56.2% inclusive (missed) | `make test` (t_stream_dirty) |
-| Uniform hits with every clean eviction noisy | 80% | 85.0% | `make test` (t_compack_class) |
+| Unloaded read hit, request to first data beat | 18 cycles | 15 cycles, both builds | `make test` (t_hit_latency) |
+| Uniform random read hits, eight cores, share of port bandwidth | 80% | 89.5%, both builds | `make test` (t_uniform_hits) |
+| Streaming misses, clean victims, share of both memory ports | 85% | 94.7%, both builds | `make test` (t_stream_clean) |
+| Streaming misses, dirty victims | 85% | 59.6% inclusive, 71.8% non-inclusive (missed) | `make test` (t_stream_dirty) |
+| Uniform hits with every clean eviction noisy | 80% | 85.9%, both builds | `make test` (t_compack_class) |
 | Metadata per LLC line, inclusive | 56 bits | 45 bits | by construction (doc/design.rst) |
 | Metadata per filter entry, non-inclusive | 44 bits | 42 bits | by construction (doc/design.rst) |
-| Flops per slice | under 8,000 | see below | `make synth` |
+| Flops per slice | under 8,000 | 7,407 inclusive, 7,798 non-inclusive | `make synth` |
+| One slice at `SET_W = 5`, 2.5 ns, slow and fast corners | no negative slack | setup +133.7 ps, hold +19.9 ps worst | `make pnr` (doc/layout.rst) |
 
 ## Known issues
 
