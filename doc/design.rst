@@ -695,11 +695,10 @@ Slice total            7,364      Limit 8,000
 
 The whole inclusive design came to 87,946 flops: eight slices, the fabric
 (20,183), two memory ports (2,292 each), the I/O bridge (3,492) and the
-register block (775). The non-inclusive build came to 6,873 flops a slice,
-but that figure is not representative yet. With no filter connected, the
-build has no presence, never snoops, and synthesis removes the snoop queue and
-the snoop path of the fabric. The tracker is being reworked, so its count will
-move.
+register block (775). A later ``make synth`` run, after the tracker rework
+and with the snoop filter connected, reported 7,407 flops a slice in the
+inclusive build and 7,798 in the non-inclusive build, and 88,290 and 91,418
+for the whole design. The per-unit table above was not repeated for it.
 
 The same runs reported a worst slack of -1.44 ns (inclusive) and -1.53 ns
 (non-inclusive) against the 2.5 ns clock, with ideal clocks and wire loads

@@ -105,7 +105,7 @@ which tool runs each step.
 | Metadata per LLC line, inclusive | 56 bits | 45 bits | by construction (doc/design.rst) |
 | Metadata per filter entry, non-inclusive | 44 bits | 42 bits | by construction (doc/design.rst) |
 | Flops per slice | under 8,000 | 7,407 inclusive, 7,798 non-inclusive | `make synth` |
-| One slice at `SET_W = 5`, 2.5 ns, slow and fast corners | no negative slack | setup +133.7 ps, hold +19.9 ps worst | `make pnr` (doc/layout.rst) |
+| One slice at `SET_W = 5`, 2.5 ns, slow and fast corners | no negative slack | setup +133.7 ps, hold +19.9 ps worst, inclusive, on the RTL before the snoop filter was connected | `make pnr` (doc/layout.rst) |
 
 ## Known issues
 
