@@ -178,9 +178,10 @@ module hyl_filter_actions (
       .fwd_out     (a_fwd)
   );
 
-  // Read data with err leaves the requester out
+  // Read data with err leaves the requester out, and an entry without
+  // holders is never exclusive (an I/O requester has no bit)
   assign a_cv = err_grant ? (mode_cv & ~req_bit) : mode_cv;
-  assign a_excl = mode_excl && !err_grant;
+  assign a_excl = mode_excl && !err_grant && (a_cv != {`HYL_NUM_CORES{1'b0}});
 
   assign a_commit_cv = !a_sf_write ? presence : a_sf_clear ? {`HYL_NUM_CORES{1'b0}} : a_cv;
   assign a_commit_excl = !a_sf_write ? presence_excl : !a_sf_clear && a_excl;

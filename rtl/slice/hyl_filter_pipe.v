@@ -15,8 +15,7 @@ module hyl_filter_pipe #(
     output wire init_done,
 
     // Arbitration and the tracker's entries
-    input  wire                                arb_valid,
-    input  wire [               `HYL_ID_W-1:0] arb_id,
+    input  wire [                        39:0] arb_grant,
     input  wire [          `HYL_DUSE_W*40-1:0] req_duse,
     output wire [          `HYL_DUSE_W*40-1:0] arb_duse,
     input  wire [`HYL_LINE_W*`HYL_ENTRIES-1:0] ent_line,
@@ -311,7 +310,7 @@ module hyl_filter_pipe #(
     if (rst) begin
       s1_writer_read_reg <= 1'b0;
     end else begin
-      s1_writer_read_reg <= arb_valid && writer_claimed && (arb_id == writer_id);
+      s1_writer_read_reg <= writer_claimed && arb_grant[writer_id];
     end
 
     s2_state_reg <= s1_state;

@@ -238,6 +238,7 @@ module hyl_slice #(
   wire a_commit_dirty;
   wire w_llc_hit;
   wire sf_wake;
+  wire wake_update;
 
   // Snoop jobs
   wire job0_valid;
@@ -461,7 +462,7 @@ module hyl_slice #(
       .v_line            (v_line),
       .rel_valid         (rel_valid),
       .rel_set           (rel_set),
-      .mask_update       (cfg_mask_update || sf_wake),
+      .mask_update       (wake_update),
       .snpq_take         (snpq_take),
       .snpq_avail        (snpq_avail),
       .commit_valid      (commit_valid),
@@ -515,7 +516,7 @@ module hyl_slice #(
       .s1_set_head        (s1_set_head),
       .rel_valid          (rel_valid),
       .rel_set            (rel_set),
-      .mask_update        (cfg_mask_update),
+      .mask_update        (wake_update),
       .sf_wake            (sf_wake),
       .cfg_cos_masks      (cfg_cos_masks),
       .d_kind             (d_kind),
@@ -962,6 +963,10 @@ module hyl_slice #(
       );
     end
   endgenerate
+
+  // Mask writes wake every entry parked on a set, and so do the filter's
+  // releases that no tracker event covers
+  assign wake_update = cfg_mask_update || sf_wake;
 
   // Writeback buffer: the victim writer of the non-inclusive build takes an
   // entry in a cycle the tracker leaves, and sends when the tracker does not

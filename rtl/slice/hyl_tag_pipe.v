@@ -430,11 +430,10 @@ module hyl_tag_pipe #(
   wire [`HYL_NUM_CORES-1:0] sf_reread_early_vector;
 
   // Wake events on the set of each stage
-  wire wake_all = mask_update || sf_wake;
-  wire evt_s1 = wake_all || (rel_valid && (rel_set == s1_line_reg[SET_W-1:0]));
-  wire evt_s2 = wake_all || (rel_valid && (rel_set == s2_line_reg[SET_W-1:0]));
-  wire evt_d = wake_all || (rel_valid && (rel_set == d_line_reg[SET_W-1:0]));
-  wire evt_w = wake_all || (rel_valid && (rel_set == w_line_reg[SET_W-1:0]));
+  wire evt_s1 = mask_update || (rel_valid && (rel_set == s1_line_reg[SET_W-1:0]));
+  wire evt_s2 = mask_update || (rel_valid && (rel_set == s2_line_reg[SET_W-1:0]));
+  wire evt_d = mask_update || (rel_valid && (rel_set == d_line_reg[SET_W-1:0]));
+  wire evt_w = mask_update || (rel_valid && (rel_set == w_line_reg[SET_W-1:0]));
 
   // Arbitration
   wire [SET_W*40-1:0] req_sets;
@@ -874,8 +873,7 @@ module hyl_tag_pipe #(
           .clk              (clk),
           .rst              (rst),
           .init_done        (sf_init_done),
-          .arb_valid        (arb_valid),
-          .arb_id           (arb_id),
+          .arb_grant        (arb_grant_vec),
           .req_duse         (req_duse),
           .arb_duse         (arb_duse),
           .ent_line         (req_line[`HYL_LINE_W*`HYL_ENTRIES-1:0]),
