@@ -778,13 +778,18 @@ Signal             Width  Meaning
 =================  =====  ===========================================================
 commit_valid       1      One pulse per transaction, no later than the cycle in which
                           the first flit of its grant (data, Comp or WbAck) leaves the
-                          slice
+                          slice; for an I/O write, in the pass that takes its IoCommit
+                          or IoCancel, before IoDone leaves
 commit_entry       6      Tracker entry 0 to 31, or 32 + n for core n's writeback slot
 commit_line        42     Line address
 commit_txn         4      0 ReadShared, 1 ReadUnique, 2 Upgrade, 4 IoRead,
-                          5 IoWritePartial, 6 IoWriteFull, 8 WriteBack, 9 EvictClean
-commit_agent       4      Requester, 0 to 7 for cores and 8 for the I/O bridge
-commit_grant       2      0 F, 1 E, 2 M, 3 none (WriteBack, EvictClean, IoRead, err)
+                          5 IoWritePartial, 6 IoWriteFull, 8 WriteBack, 9 EvictClean,
+                          12 maintenance clean, 13 maintenance flush
+commit_agent       4      Requester, 0 to 7 for cores, 8 for the I/O bridge and 9 for
+                          the slice's maintenance walker
+commit_grant       2      0 F, 1 E, 2 M, 3 none (WriteBack, EvictClean, IoRead,
+                          maintenance, err); an I/O write reports M when its line was
+                          committed and none when it was cancelled
 commit_presence    8      Core-valid vector after the transaction
 commit_excl        1      Exclusive bit after the transaction
 commit_llc_dirty   1      LLC dirty bit after the transaction (0 when not in the LLC)
@@ -793,6 +798,11 @@ alloc_entry        6      Which one
 retire_valid       1      An entry or writeback slot is freed
 retire_entry       6      Which one
 =================  =====  ===========================================================
+
+An I/O write holds its line from acquisition to IoCommit or IoCancel, so no
+other commit of the line falls between its IoReady and its own commit. The
+reported order is therefore the order in which the line's values become
+visible.
 
 At most one allocation and one retirement are reported per cycle. A
 writeback slot taken in the same cycle as a tracker entry is reported up to

@@ -42,7 +42,9 @@
 #define TXN_IO_WRITE_FULL 6
 #define TXN_WRITE_BACK 8
 #define TXN_EVICT_CLEAN 9
-#define TXN_MAINT 12
+#define TXN_MAINT_CLEAN 12
+#define TXN_MAINT_FLUSH 13
+#define MAINT_AGENT 9
 
 /* Snoops and their responses */
 #define SNP_NONE (-1)
@@ -283,7 +285,8 @@ static const char *txn_name(int txn)
     case TXN_IO_WRITE_FULL: return "IoWriteFull";
     case TXN_WRITE_BACK: return "WriteBack";
     case TXN_EVICT_CLEAN: return "EvictClean";
-    case TXN_MAINT: return "Maintenance";
+    case TXN_MAINT_CLEAN: return "MaintClean";
+    case TXN_MAINT_FLUSH: return "MaintFlush";
     default: return "unknown";
     }
 }
@@ -955,12 +958,15 @@ static int match_origin(const struct commit_event *event, const char *what)
 
     if (event->agent == IO_AGENT) {
         if (event->txn != TXN_IO_READ && event->txn != TXN_IO_WRITE_PART &&
-            event->txn != TXN_IO_WRITE_FULL && event->txn != TXN_MAINT)
+            event->txn != TXN_IO_WRITE_FULL)
             return ref_error(cycle, "I/O transaction", txn_name(event->txn), "%s type", what);
         return 0;
     }
-    if (event->txn == TXN_MAINT)
+    if (event->agent == MAINT_AGENT) {
+        if (event->txn != TXN_MAINT_CLEAN && event->txn != TXN_MAINT_FLUSH)
+            return ref_error(cycle, "maintenance transaction", txn_name(event->txn), "%s type", what);
         return 0;
+    }
 
     if (event->txn == TXN_WRITE_BACK || event->txn == TXN_EVICT_CLEAN) {
         struct eviction_state *eviction = &model.evictions[event->agent][event->slice];
@@ -1066,7 +1072,7 @@ int hyl_ref_commit(int slice, int entry, long long line, int txn, int agent, int
     if (not_ready(cycle))
         return 1;
     if (bad_slice(slice) || entry < 0 || entry >= NUM_SLOTS || bad_line(line) || agent < 0 ||
-        agent > IO_AGENT || grant < 0 || grant > GRANT_NONE || presence < 0 ||
+        agent > MAINT_AGENT || grant < 0 || grant > GRANT_NONE || presence < 0 ||
         presence > ALL_CORES || (excl & ~1) || (llc_dirty & ~1))
         return ref_error(cycle, "fields in range",
                          text("slice %d entry %d agent %d grant %d presence 0x%x", slice, entry,
@@ -1074,7 +1080,8 @@ int hyl_ref_commit(int slice, int entry, long long line, int txn, int agent, int
                          "commit line 0x%llx", line);
     if (txn != TXN_READ_SHARED && txn != TXN_READ_UNIQUE && txn != TXN_UPGRADE &&
         txn != TXN_IO_READ && txn != TXN_IO_WRITE_PART && txn != TXN_IO_WRITE_FULL &&
-        txn != TXN_WRITE_BACK && txn != TXN_EVICT_CLEAN && txn != TXN_MAINT)
+        txn != TXN_WRITE_BACK && txn != TXN_EVICT_CLEAN && txn != TXN_MAINT_CLEAN &&
+        txn != TXN_MAINT_FLUSH)
         return ref_error(cycle, "listed transaction", text("%d", txn),
                          "slice %d entry %d line 0x%llx commit type", slice, entry, line);
 

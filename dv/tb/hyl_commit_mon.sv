@@ -169,7 +169,8 @@ module hyl_commit_mon #(
         `HYL_TXN_IO_WRITE_FULL,
         `HYL_TXN_WRITE_BACK,
         `HYL_TXN_EVICT_CLEAN,
-        `HYL_TXN_MAINT
+        `HYL_TXN_MAINT_CLEAN,
+        `HYL_TXN_MAINT_FLUSH
       })
   else $error("hyl_commit_mon: slice %0d commit type %0d", SLICE_ID, commit_txn);
 

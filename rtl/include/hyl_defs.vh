@@ -107,7 +107,9 @@
 `define HYL_TXN_IO_WRITE_FULL 4'd6
 `define HYL_TXN_WRITE_BACK 4'd8
 `define HYL_TXN_EVICT_CLEAN 4'd9
-`define HYL_TXN_MAINT 4'd12
+`define HYL_TXN_MAINT_CLEAN 4'd12
+`define HYL_TXN_MAINT_FLUSH 4'd13
+`define HYL_MAINT_AGENT 4'd9
 
 // Request flit: {cos, txid, line, opcode}
 `define HYL_REQ_W 53
