@@ -1,14 +1,15 @@
 `include "hyl_defs.vh"
 
-// RAM with one read and one write port on the same clock. Arrays over 4,096
-// bits are built from the cheapest ASAP7 fakeregfile macro, tiled in depth and
-// width, and smaller ones from flops. The write mask is tied high. A read of
+// RAM with one read and one write port on the same clock. Arrays over
+// FLOP_MAX_BITS bits are built from the cheapest ASAP7 fakeregfile macro,
+// tiled in depth and width, and smaller ones from flops. The write mask is tied high. A read of
 // the word being written in the same cycle returns the old contents.
 module hyl_sram_1r1w #(
     parameter DEPTH = 64,
     parameter WIDTH = 64,
     parameter ADDR_W = 6,
-    parameter READ_LATENCY = 1
+    parameter READ_LATENCY = 1,
+    parameter FLOP_MAX_BITS = 4096
 ) (
     input  wire              clk,
     input  wire              we,
@@ -19,79 +20,10 @@ module hyl_sram_1r1w #(
     output wire [ WIDTH-1:0] rdata
 );
 
-  localparam FLOP_MAX_BITS = 4096;
-  localparam NUM_MACROS = 3;
-
-  // Macro table: depth, width and placed area with a 2 um halo (0.01 um^2)
-  function integer macro_depth;
-    input integer index;
-    begin
-      case (index)
-        0: macro_depth = 128;
-        1: macro_depth = 32;
-        default: macro_depth = 64;
-      endcase
-    end
-  endfunction
-
-  function integer macro_width;
-    input integer index;
-    begin
-      case (index)
-        0: macro_width = 64;
-        1: macro_width = 46;
-        default: macro_width = 64;
-      endcase
-    end
-  endfunction
-
-  function integer macro_area;
-    input integer index;
-    begin
-      case (index)
-        0: macro_area = 46474;
-        1: macro_area = 20966;
-        default: macro_area = 39552;
-      endcase
-    end
-  endfunction
-
-  function integer tile_area;
-    input integer index;
-    begin
-      tile_area = ((DEPTH + macro_depth(index) - 1) / macro_depth(index)) *
-          ((WIDTH + macro_width(index) - 1) / macro_width(index)) * macro_area(index);
-    end
-  endfunction
-
-  function integer best_macro;
-    input integer unused;
-    integer index;
-    begin
-      best_macro = 0;
-      for (index = 1; index < NUM_MACROS; index = index + 1) begin
-        if (tile_area(index) < tile_area(best_macro)) begin
-          best_macro = index;
-        end
-      end
-    end
-  endfunction
-
-  function integer log2_ceil;
-    input integer value;
-    integer shifted;
-    begin
-      log2_ceil = 0;
-      shifted   = 1;
-      while (shifted < value) begin
-        shifted   = shifted * 2;
-        log2_ceil = log2_ceil + 1;
-      end
-    end
-  endfunction
+`include "hyl_sram_macros.vh"
 
   localparam USE_MACRO = DEPTH * WIDTH > FLOP_MAX_BITS;
-  localparam MACRO = best_macro(0);
+  localparam MACRO = best_macro(1);
   localparam MACRO_DEPTH = macro_depth(MACRO);
   localparam MACRO_WIDTH = macro_width(MACRO);
   localparam MACRO_ADDR_W = log2_ceil(MACRO_DEPTH);
@@ -196,7 +128,7 @@ module hyl_sram_1r1w #(
           assign row_rdata[r*ROW_DATA_W+c*MACRO_WIDTH+:MACRO_WIDTH] = tile_rdata;
 
           case (MACRO)
-            0: begin : g_tile
+            15: begin : g_tile
               fakeregfile_128x64 u_macro (
                   .rclk     (clk),
                   .ren_in   (row_re),
@@ -209,7 +141,7 @@ module hyl_sram_1r1w #(
                   .wmask_in (tile_wmask)
               );
             end
-            1: begin : g_tile
+            16: begin : g_tile
               fakeregfile_32x46 u_macro (
                   .rclk     (clk),
                   .ren_in   (row_re),
