@@ -1,10 +1,12 @@
 `include "hyl_defs.vh"
 
 // Four banks of line data, each row 256 data bits and a SECDED byte per
-// 64-bit word. A command holds its bank for two cycles, one per beat. Reads
-// come out of the macros into one shared register, are checked and corrected
-// in the next cycle and written to the data buffer. Writes take the line from
-// the buffer one beat per cycle and encode it on the way in.
+// 64-bit word. A command holds its bank for two cycles, one per beat, and
+// every command reaches its bank two cycles after it is given. Reads come out
+// of the macros into one shared register and are checked, corrected and
+// written to the data buffer in the next cycle. Writes take the line from the
+// buffer one beat per cycle and encode it into a register that drives the
+// banks.
 module hyl_data_array #(
     parameter SET_W = `HYL_SET_W
 ) (
@@ -49,8 +51,8 @@ module hyl_data_array #(
   localparam CHECK_W = WORDS * WORD_CHECK_W;
   localparam RAW_W = DATA_W + CHECK_W;
 
-  // Read pipeline: A drives the bank, B sees the macro output, C corrects,
-  // D writes the buffer
+  // Read pipeline: A registers the bank address, B drives the bank, C sees
+  // the macro output, D corrects and writes the buffer
   reg                    rd_a_valid_reg;
   reg                    rd_a_beat_reg;
   reg  [            1:0] rd_a_bank_reg;
@@ -73,18 +75,16 @@ module hyl_data_array #(
   reg  [`HYL_SLOT_W-1:0] rd_d_slot_reg;
 
   reg  [      RAW_W-1:0] raw_reg;
-  reg  [     DATA_W-1:0] fixed_data_reg;
-  reg                    fixed_corrected_reg;
-  reg                    fixed_err_reg;
   reg                    beat0_err_reg;
 
-  // Write pipeline: A drives the bank with the buffer data read in the
-  // cycle before
+  // Write pipeline: A encodes the buffer data read in the cycle before, B
+  // drives the bank from the encoded word
   reg                    wr_a_valid_reg;
   reg                    wr_a_beat_reg;
   reg  [            1:0] wr_a_bank_reg;
   reg  [      ROW_W-2:0] wr_a_line_reg;
   reg  [`HYL_SLOT_W-1:0] wr_a_slot_reg;
+  reg  [      RAW_W-1:0] wr_word_reg;
 
   // Command intake. A second beat in flight wins over a new command, which
   // the caller must not present then.
@@ -137,7 +137,13 @@ module hyl_data_array #(
     end
   endgenerate
 
-  // Banks
+  always @(posedge clk) begin
+    if (wr_a_valid_reg) begin
+      wr_word_reg <= {write_check, buf_rd_data};
+    end
+  end
+
+  // Banks, each driven from its own address registers
   wire [ROW_W-1:0] rd_a_row = {rd_a_line_reg, rd_a_beat_reg};
   wire [ROW_W-1:0] wr_a_row = {wr_a_line_reg, wr_a_beat_reg};
   wire [BANKS*RAW_W-1:0] bank_rdata;
@@ -145,10 +151,28 @@ module hyl_data_array #(
   genvar bank;
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
-      wire read_here = rd_a_valid_reg && rd_a_bank_reg == bank;
-      wire write_here = wr_a_valid_reg && wr_a_bank_reg == bank;
-      wire bank_ce = read_here || write_here;
-      wire [ROW_W-1:0] bank_row = write_here ? wr_a_row : rd_a_row;
+      localparam [1:0] BANK_INDEX = bank;
+
+      wire read_here = rd_a_valid_reg && rd_a_bank_reg == BANK_INDEX;
+      wire write_here = wr_a_valid_reg && wr_a_bank_reg == BANK_INDEX;
+
+      reg ce_reg;
+      reg we_reg;
+      reg [ROW_W-1:0] row_reg;
+
+      always @(posedge clk) begin
+        if (rst) begin
+          ce_reg <= 1'b0;
+          we_reg <= 1'b0;
+        end else begin
+          ce_reg <= read_here || write_here;
+          we_reg <= write_here;
+        end
+      end
+
+      always @(posedge clk) begin
+        row_reg <= write_here ? wr_a_row : rd_a_row;
+      end
 
       hyl_sram_sp #(
           .DEPTH       (ROWS),
@@ -157,10 +181,10 @@ module hyl_data_array #(
           .READ_LATENCY(1)
       ) u_data_ram (
           .clk  (clk),
-          .ce   (bank_ce),
-          .we   (write_here),
-          .addr (bank_row),
-          .wdata(buf_rd_data),
+          .ce   (ce_reg),
+          .we   (we_reg),
+          .addr (row_reg),
+          .wdata(wr_word_reg[DATA_W-1:0]),
           .rdata(bank_rdata[bank*RAW_W+:DATA_W])
       );
 
@@ -171,10 +195,10 @@ module hyl_data_array #(
           .READ_LATENCY(1)
       ) u_check_ram (
           .clk  (clk),
-          .ce   (bank_ce),
-          .we   (write_here),
-          .addr (bank_row),
-          .wdata(write_check),
+          .ce   (ce_reg),
+          .we   (we_reg),
+          .addr (row_reg),
+          .wdata(wr_word_reg[DATA_W+:CHECK_W]),
           .rdata(bank_rdata[bank*RAW_W+DATA_W+:CHECK_W])
       );
     end
@@ -210,8 +234,8 @@ module hyl_data_array #(
 
   // Bank output register
   always @(posedge clk) begin
-    if (rd_b_valid_reg) begin
-      raw_reg <= bank_rdata[rd_b_bank_reg*RAW_W+:RAW_W];
+    if (rd_c_valid_reg) begin
+      raw_reg <= bank_rdata[rd_c_bank_reg*RAW_W+:RAW_W];
     end
   end
 
@@ -232,14 +256,12 @@ module hyl_data_array #(
     end
   endgenerate
 
+  wire fixed_corrected = |word_corrected;
+  wire fixed_err = |word_err;
+
   always @(posedge clk) begin
-    if (rd_c_valid_reg) begin
-      fixed_data_reg      <= fixed_data;
-      fixed_corrected_reg <= |word_corrected;
-      fixed_err_reg       <= |word_err;
-    end
     if (rd_d_valid_reg && !rd_d_beat_reg) begin
-      beat0_err_reg <= fixed_err_reg;
+      beat0_err_reg <= fixed_err;
     end
   end
 
@@ -247,15 +269,15 @@ module hyl_data_array #(
   assign buf_wr_valid      = rd_d_valid_reg;
   assign buf_wr_beat       = rd_d_beat_reg;
   assign buf_wr_slot       = rd_d_slot_reg;
-  assign buf_wr_data       = fixed_data_reg;
-  assign buf_wr_err        = fixed_err_reg;
+  assign buf_wr_data       = fixed_data;
+  assign buf_wr_err        = fixed_err;
 
   assign done_valid        = rd_d_valid_reg && rd_d_beat_reg;
   assign done_slot         = rd_d_slot_reg;
-  assign done_err          = fixed_err_reg || beat0_err_reg;
+  assign done_err          = fixed_err || beat0_err_reg;
 
-  assign ecc_corrected     = rd_d_valid_reg && fixed_corrected_reg;
-  assign ecc_uncorrectable = rd_d_valid_reg && fixed_err_reg;
+  assign ecc_corrected     = rd_d_valid_reg && fixed_corrected;
+  assign ecc_uncorrectable = rd_d_valid_reg && fixed_err;
   assign ecc_bank          = rd_d_bank_reg;
 
   generate
