@@ -31,8 +31,10 @@ module hyl_data_buffer_chk (
     input logic [                1:0] core_wr_half,
     input logic                       mem_wr_grant,
     input logic                       core_wr_grant,
-    input logic [                1:0] arr_rd_half,
-    input logic [                1:0] out_rd_use,
+    input logic [                1:0] arr_rd_main,
+    input logic [                1:0] out_rd_main,
+    input logic [                1:0] arr_rd_pair,
+    input logic [                1:0] out_rd_pair,
     input logic                       mw_rd_grant
 );
 
@@ -73,23 +75,42 @@ module hyl_data_buffer_chk (
       (!out_rd_valid || out_rd_slot < `HYL_SLOTS) && (!mw_rd_valid || mw_rd_slot < `HYL_SLOTS))
   else $error("hyl_data_buffer: slot out of range");
 
-  // One writer and one reader per half and cycle
+  // One writer and one reader per half and cycle. Memory read data has the
+  // write port of the fill halves to itself, and memory writes the read port
+  // of the writeback halves.
   genvar half;
   generate
     for (half = 0; half < 2; half = half + 1) begin : g_half
       a_one_writer :
       assert property (@(posedge clk) disable iff (rst) $onehot0(
-          {arr_wr_half[half], mem_wr_grant, core_wr_grant && core_wr_half[half]}
+          {arr_wr_half[half], core_wr_grant && core_wr_half[half]}
       ))
       else $error("hyl_data_buffer: two writers of half %0d", half);
 
       a_one_reader :
       assert property (@(posedge clk) disable iff (rst) $onehot0(
-          {arr_rd_half[half], out_rd_use[half], mw_rd_grant}
+          {arr_rd_main[half], out_rd_main[half]}
       ))
       else $error("hyl_data_buffer: two readers of half %0d", half);
+
+      a_one_fill_reader :
+      assert property (@(posedge clk) disable iff (rst) $onehot0(
+          {arr_rd_pair[half], out_rd_pair[half]}
+      ))
+      else $error("hyl_data_buffer: two readers of fill half %0d", half);
     end
   endgenerate
+
+  // Memory traffic uses only its own slots, and is never refused
+  a_mem_wr_entry_slot :
+  assert property (@(posedge clk) disable iff (rst)
+      mem_wr_valid |-> mem_wr_ready && mem_wr_slot < `HYL_ENTRIES)
+  else $error("hyl_data_buffer: memory write to slot %0d", mem_wr_slot);
+
+  a_mw_rd_wb_slot :
+  assert property (@(posedge clk) disable iff (rst)
+      mw_rd_valid |-> mw_rd_ready && mw_rd_slot >= `HYL_SLOT_WB_OUT)
+  else $error("hyl_data_buffer: memory write read of slot %0d", mw_rd_slot);
 
   // The array's fixed ports are never refused
   a_arr_wr_pair :
@@ -138,7 +159,9 @@ bind hyl_data_buffer hyl_data_buffer_chk u_hyl_data_buffer_chk (
     .core_wr_half (core_wr_half),
     .mem_wr_grant (mem_wr_grant),
     .core_wr_grant(core_wr_grant),
-    .arr_rd_half  (arr_rd_half),
-    .out_rd_use   (out_rd_use),
+    .arr_rd_main  (arr_rd_main),
+    .out_rd_main  (out_rd_main),
+    .arr_rd_pair  (arr_rd_pair),
+    .out_rd_pair  (out_rd_pair),
     .mw_rd_grant  (mw_rd_grant)
 );

@@ -438,9 +438,15 @@ module tb_data_array;
       .mw_rd_data       (mw_rd_data)
   );
 
-  // Reference: contents known only after a write, poison per slot
+  // Reference: contents known only after a write, poison per slot. Memory
+  // data goes to the fill halves of an entry slot, and the slot's flag tells
+  // which halves a read sees.
+  localparam int FILL_SLOTS = `HYL_ENTRIES;
   logic [BEAT_W-1:0] slot_data[SLOTS][2];
   bit slot_known[SLOTS][2];
+  logic [BEAT_W-1:0] fill_data[FILL_SLOTS][2];
+  bit fill_known[FILL_SLOTS][2];
+  bit slot_fill[SLOTS];
   bit slot_poison[SLOTS];
 
   // Reads accepted last cycle and their expected data
@@ -455,7 +461,7 @@ module tb_data_array;
   bit [1:0] pending_mw_known;
   logic [`HYL_MEM_DATA_W-1:0] pending_mw_data;
 
-  int buffer_counts[8];
+  int buffer_counts[9];
 
   function automatic logic [BEAT_W-1:0] random_beat();
     logic [BEAT_W-1:0] data;
@@ -517,8 +523,10 @@ module tb_data_array;
     pending_mw = 0;
     for (int s = 0; s < SLOTS; s++) begin
       slot_known[s]  = '{0, 0};
+      slot_fill[s]   = 0;
       slot_poison[s] = 0;
     end
+    for (int s = 0; s < FILL_SLOTS; s++) fill_known[s] = '{0, 0};
 
     // After BUFFER_CYCLES no new request starts, and the open ones finish
     for (
@@ -533,6 +541,8 @@ module tb_data_array;
       bit exp_out_ready;
       bit exp_mw_ready;
       bit [1:0] read_used;
+      bit arr_fill;
+      bit out_fill;
       bit mem_go;
       bit core_go;
       bit out_go;
@@ -572,7 +582,7 @@ module tb_data_array;
       // Handshake ports keep their request until it is taken
       if (!mem_wr_valid) begin
         mem_wr_valid = start && $urandom % 3 == 0;
-        mem_wr_slot  = random_slot(narrow);
+        mem_wr_slot  = random_slot(narrow) % FILL_SLOTS;
         mem_wr_data  = {random_beat(), random_beat()};
         mem_wr_err   = $urandom % 4 == 0;
       end
@@ -589,20 +599,23 @@ module tb_data_array;
       end
       if (!mw_rd_valid) begin
         mw_rd_valid = start && $urandom % 3 == 0;
-        mw_rd_slot  = random_slot(narrow);
+        mw_rd_slot  = `HYL_SLOT_WB_OUT + random_slot(narrow) % `HYL_WB_ENTRIES;
       end
       #1;
 
-      // Expected arbitration: array, then memory (both halves), then core on writes;
-      // array, then output, then memory write (both halves) on reads
-      exp_mem_ready = !arr_wr_valid;
-      exp_core_ready = !(mem_wr_valid && exp_mem_ready) &&
-          !(arr_wr_valid && arr_wr_beat == core_wr_beat);
-      exp_out_ready = !(arr_rd_valid && arr_rd_beat == out_rd_beat);
+      // Expected arbitration. Memory data has the fill halves' write port to
+      // itself, and memory writes the writeback halves' read port. The array
+      // comes before core data on the main write ports. On the read ports the
+      // array comes before the output, each on the halves that hold its slot.
+      arr_fill = slot_fill[arr_rd_slot];
+      out_fill = slot_fill[out_rd_slot];
+      exp_mem_ready = 1;
+      exp_core_ready = !(arr_wr_valid && arr_wr_beat == core_wr_beat);
+      exp_out_ready = !(arr_rd_valid && arr_rd_beat == out_rd_beat && arr_fill == out_fill);
       read_used = 0;
-      if (arr_rd_valid) read_used[arr_rd_beat] = 1;
-      if (out_rd_valid && exp_out_ready) read_used[out_rd_beat] = 1;
-      exp_mw_ready = read_used == 0;
+      if (arr_rd_valid && !arr_fill) read_used[arr_rd_beat] = 1;
+      if (out_rd_valid && exp_out_ready && !out_fill) read_used[out_rd_beat] = 1;
+      exp_mw_ready = 1;
       if (mem_wr_ready !== exp_mem_ready || core_wr_ready !== exp_core_ready ||
           out_rd_ready !== exp_out_ready || mw_rd_ready !== exp_mw_ready) begin
         $error("cycle %0d: ready mem %b core %b out %b mw %b, expected %b %b %b %b", cycle,
@@ -617,43 +630,58 @@ module tb_data_array;
 
       // Reads see the contents before this cycle's writes
       pending_arr = arr_rd_valid;
-      pending_arr_known = slot_known[arr_rd_slot][arr_rd_beat];
-      pending_arr_data = slot_data[arr_rd_slot][arr_rd_beat];
+      if (arr_fill) begin
+        pending_arr_known = fill_known[arr_rd_slot][arr_rd_beat];
+        pending_arr_data  = fill_data[arr_rd_slot][arr_rd_beat];
+      end else begin
+        pending_arr_known = slot_known[arr_rd_slot][arr_rd_beat];
+        pending_arr_data  = slot_data[arr_rd_slot][arr_rd_beat];
+      end
       pending_out = out_go;
-      pending_out_known = slot_known[out_rd_slot][out_rd_beat];
-      pending_out_data = slot_data[out_rd_slot][out_rd_beat];
+      if (out_fill) begin
+        pending_out_known = fill_known[out_rd_slot][out_rd_beat];
+        pending_out_data  = fill_data[out_rd_slot][out_rd_beat];
+      end else begin
+        pending_out_known = slot_known[out_rd_slot][out_rd_beat];
+        pending_out_data  = slot_data[out_rd_slot][out_rd_beat];
+      end
       pending_out_err = slot_poison[out_rd_slot];
       pending_mw = mw_go;
       pending_mw_known = {slot_known[mw_rd_slot][1], slot_known[mw_rd_slot][0]};
       pending_mw_data = {slot_data[mw_rd_slot][1], slot_data[mw_rd_slot][0]};
 
-      // Writes, lowest priority first so that the stronger one wins on a shared slot
+      // Writes, lowest priority first so that the stronger one wins on a shared
+      // slot. A memory write sets the fill flag last.
       if (core_go) begin
         slot_data[core_wr_slot][core_wr_beat] = core_wr_data;
         slot_known[core_wr_slot][core_wr_beat] = 1;
+        slot_fill[core_wr_slot] = 0;
         slot_poison[core_wr_slot] = 0;
       end
       if (mem_go) begin
         for (int h = 0; h < 2; h++) begin
-          slot_data[mem_wr_slot][h]  = mem_wr_data[h*BEAT_W+:BEAT_W];
-          slot_known[mem_wr_slot][h] = 1;
+          fill_data[mem_wr_slot][h]  = mem_wr_data[h*BEAT_W+:BEAT_W];
+          fill_known[mem_wr_slot][h] = 1;
         end
         slot_poison[mem_wr_slot] = mem_wr_err;
       end
       if (arr_wr_valid) begin
         slot_data[arr_wr_slot][arr_wr_beat] = arr_wr_data;
         slot_known[arr_wr_slot][arr_wr_beat] = 1;
+        slot_fill[arr_wr_slot] = 0;
         slot_poison[arr_wr_slot] = arr_wr_err || (arr_wr_beat && slot_poison[arr_wr_slot]);
       end
+      if (mem_go) slot_fill[mem_wr_slot] = 1;
 
       if (mem_go) buffer_counts[0]++;
       if (core_go) buffer_counts[1]++;
       if (out_go) buffer_counts[2]++;
       if (mw_go) buffer_counts[3]++;
-      if (mem_wr_valid && !mem_go) buffer_counts[4]++;
+      if (out_go && out_fill) buffer_counts[4]++;
       if (core_wr_valid && !core_go) buffer_counts[5]++;
       if (out_rd_valid && !out_go) buffer_counts[6]++;
-      if (mw_rd_valid && !mw_go) buffer_counts[7]++;
+      if (mw_go && read_used != 0) buffer_counts[7]++;
+      if (arr_rd_valid && arr_fill) buffer_counts[8]++;
 
       mem_taken  = mem_go;
       core_taken = core_go;
@@ -661,7 +689,7 @@ module tb_data_array;
       mw_taken   = mw_go;
     end
 
-    for (int i = 0; i < 8; i++) begin
+    for (int i = 0; i < 9; i++) begin
       if (buffer_counts[i] == 0) begin
         $error("buffer coverage hole: case %0d never seen", i);
         errors++;
