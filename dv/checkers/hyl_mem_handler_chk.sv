@@ -68,16 +68,25 @@ module hyl_mem_handler_chk (
   logic                         wr_line_pending;
   logic                         all_free;
 
+  // A read is checked when it is first offered to the port
+  logic rd_offer_held;
+  wire  rd_offer_start = m_mem_rd_valid && !rd_offer_held;
+
+  always_ff @(posedge clk) begin
+    if (rst) rd_offer_held <= 1'b0;
+    else rd_offer_held <= m_mem_rd_valid && !m_mem_rd_ready;
+  end
+
   always_comb begin
-    rd_line_written = wb_send_valid && (wb_send_line == rd_line);
+    rd_line_written = wb_send_valid && (wb_send_line == m_mem_rd_line);
     wr_line_pending = 1'b0;
     all_free = 1'b1;
     for (int i = 0; i < WBN; i++) begin
-      if (wb_state[i] == SENT && wb_line[i] == rd_line) rd_line_written = 1'b1;
+      if (wb_state[i] == SENT && wb_line[i] == m_mem_rd_line) rd_line_written = 1'b1;
       if (wb_state[i] != FREE) all_free = 1'b0;
     end
     for (int p = 0; p < PEND; p++) begin
-      if (pend_valid[p] && pend_line[p] == rd_line) rd_line_written = 1'b1;
+      if (pend_valid[p] && pend_line[p] == m_mem_rd_line) rd_line_written = 1'b1;
       if (pend_valid[p] && pend_line[p] == m_mem_wr_line) wr_line_pending = 1'b1;
     end
   end
@@ -137,8 +146,9 @@ module hyl_mem_handler_chk (
 
   // Read-after-write and write-after-write ordering
   a_no_read_of_written_line :
-  assert property (@(posedge clk) disable iff (rst) rd_take |-> !rd_line_written)
-  else $error("hyl_mem_handler: read of line %h taken while a write to it is pending", rd_line);
+  assert property (@(posedge clk) disable iff (rst) rd_offer_start |-> !rd_line_written)
+  else
+    $error("hyl_mem_handler: read of line %h offered while a write to it is pending", m_mem_rd_line);
 
   a_no_second_write :
   assert property (@(posedge clk) disable iff (rst) wr_take |-> !wr_line_pending)

@@ -1,8 +1,8 @@
 `include "hyl_defs.vh"
 
-// Memory reads and the writeback buffer of one slice. A read waits while its
-// line is being written (in a sent writeback entry or in the pending-write
-// list), then leaves through a one-entry stage, and its data goes straight
+// Memory reads and the writeback buffer of one slice. A read enters a
+// one-entry stage and waits there while its line is being written (in a sent
+// writeback entry or in the pending-write list), and its data goes straight
 // into the entry's buffer slot. Sent writebacks leave in send order: the data
 // is read from the buffer and offered to the port in the next cycle, and the
 // offer is repeated until the port takes it. A written line then stays in the
@@ -97,6 +97,7 @@ module hyl_mem_handler (
   // Read stage and completion
   reg rd_out_valid_reg;
   reg rd_out_valid_next;
+  reg rd_out_offer_reg;
   reg [`HYL_ENTRY_W-1:0] rd_out_entry_reg;
   reg [`HYL_LINE_W-1:0] rd_out_line_reg;
   reg [READ_COUNT_W-1:0] rd_count_reg;
@@ -172,7 +173,7 @@ module hyl_mem_handler (
     for (i = PEND_ENTRIES - 1; i >= 0; i = i - 1) begin
       head_pend_match[i] = pend_valid_reg[i] && (pend_part_reg[i] == head_part);
       next_pend_match[i] = pend_valid_reg[i] && (pend_part_reg[i] == next_part);
-      rd_pend_match[i] = pend_valid_reg[i] && (pend_part_reg[i] == rd_line[PART_W-1:0]);
+      rd_pend_match[i] = pend_valid_reg[i] && (pend_part_reg[i] == rd_out_line_reg[PART_W-1:0]);
       pend_count = pend_count + {{PEND_W{1'b0}}, pend_valid_reg[i]};
       if (!pend_valid_reg[i]) begin
         pend_first_free = i[PEND_W-1:0];
@@ -245,26 +246,27 @@ module hyl_mem_handler (
   assign wb_idle = (&wb_free) && !(|pend_valid_reg);
   assign wr_err_event = s_mem_wresp_valid && s_mem_wresp_err;
 
-  // Read-after-write hazard
+  // Read-after-write hazard of the staged read. Once offered to the port, a
+  // read stays offered, so a later write of its line does not take it back.
   reg [WB_ENTRIES-1:0] rd_wb_match;
 
   always @(*) begin
     for (i = 0; i < WB_ENTRIES; i = i + 1) begin
-      rd_wb_match[i] = wb_sent[i] && (wb_line_reg[i] == rd_line);
+      rd_wb_match[i] = wb_sent[i] && (wb_line_reg[i] == rd_out_line_reg);
     end
   end
 
   // A send in this cycle is not yet in the entry state, so compare it directly
-  wire rd_send_match = wb_send_valid && (wb_send_line == rd_line);
+  wire rd_send_match = wb_send_valid && (wb_send_line == rd_out_line_reg);
   wire rd_hazard = (|rd_wb_match) || (|rd_pend_match) || rd_send_match;
 
   // Read issue
   wire rd_data_take = s_mem_rdata_valid && buf_wr_ready;
   wire rd_take = rd_valid && rd_ready;
 
-  assign rd_ready = !rd_out_valid_reg && (rd_count_reg != MAX_READS) && !rd_hazard;
+  assign rd_ready = !rd_out_valid_reg && (rd_count_reg != MAX_READS);
 
-  assign m_mem_rd_valid = rd_out_valid_reg;
+  assign m_mem_rd_valid = rd_out_valid_reg && (rd_out_offer_reg || !rd_hazard);
   assign m_mem_rd_id = rd_out_entry_reg;
   assign m_mem_rd_line = rd_out_line_reg;
 
@@ -308,6 +310,7 @@ module hyl_mem_handler (
       wr_stage_valid_reg <= 1'b0;
       buf_rd_hold_reg    <= 1'b0;
       rd_out_valid_reg   <= 1'b0;
+      rd_out_offer_reg   <= 1'b0;
       rd_count_reg       <= {READ_COUNT_W{1'b0}};
       rd_done_valid_reg  <= 1'b0;
     end else begin
@@ -318,6 +321,7 @@ module hyl_mem_handler (
       wr_stage_valid_reg <= wr_stage_valid_next;
       buf_rd_hold_reg    <= buf_rd_valid && !buf_rd_ready;
       rd_out_valid_reg   <= rd_out_valid_next;
+      rd_out_offer_reg   <= m_mem_rd_valid && !m_mem_rd_ready;
       rd_count_reg       <= rd_count_next;
       rd_done_valid_reg  <= rd_data_take;
     end

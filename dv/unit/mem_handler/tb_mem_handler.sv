@@ -264,6 +264,9 @@ module tb_mem_handler;
   bit rd_err_sent[SL][ENTRIES];
   bit rd_written[SL][ENTRIES];
   int rd_out_count[SL];
+  bit rd_staged[SL];
+  line_t rd_staged_line[SL];
+  bit rd_offer_held[SL];
   int rd_out_max[SL];
   int rd_wait[SL];
   longint rd_done_total[SL];
@@ -422,6 +425,8 @@ module tb_mem_handler;
       for (int p = 0; p < PEND; p++) pend_busy[s][p] = 0;
       wb_order[s].delete();
       rd_out_count[s] = 0;
+      rd_staged[s] = 0;
+      rd_offer_held[s] = 0;
       reserved_count[s] = 0;
       sent_count[s] = 0;
       pend_count[s] = 0;
@@ -466,18 +471,38 @@ module tb_mem_handler;
       end
     end
 
+    // Read offered to the port, checked against the writes when first offered
+    if (p_rd_valid[s] && !rd_offer_held[s]) begin
+      if (line_written(s, p_rd_line[s*LW+:LW]))
+        fail($sformatf("slice %0d read of %h offered while a write is pending", s,
+                       p_rd_line[s*LW+:LW]));
+      if (wb_send_valid[s] && wb_send_line[s] == p_rd_line[s*LW+:LW])
+        fail($sformatf("slice %0d read of %h offered beside its write", s, p_rd_line[s*LW+:LW]));
+      e = p_rd_id[s*5+:5];
+      rd_expect[s][e] = golden.exists(rd_staged_line[s]) ? golden[rd_staged_line[s]] :
+          init_value(rd_staged_line[s]);
+      rd_known[s][e] = !uncertain.exists(rd_staged_line[s]);
+    end
+    rd_offer_held[s] = p_rd_valid[s] && !p_rd_ready[s];
+
+    // A staged read may be held back only by a write of its line
+    if (rd_staged[s] && !p_rd_valid[s] && !line_near_write(s, rd_staged_line[s]) &&
+        !(wb_send_valid[s] && wb_send_line[s] == rd_staged_line[s]))
+      fail($sformatf("slice %0d held read of %h without cause", s, rd_staged_line[s]));
+
+    // Read limit: the handler must refuse only while a read is staged or at the limit
+    if (rd_valid[s] && !rd_ready[s] && rd_out_count[s] < MAX_READS && !rd_staged[s])
+      fail($sformatf("slice %0d refused a read without cause", s));
+    if (p_rd_valid[s] && p_rd_ready[s]) rd_staged[s] = 0;
+
     // Read accepted from the tracker
     if (rd_valid[s] && rd_ready[s]) begin
       e = rd_entry[s];
       if (rd_busy[s][e]) fail($sformatf("slice %0d entry %0d read twice", s, e));
-      if (line_written(s, rd_line[s]))
-        fail($sformatf("slice %0d read of %h taken while a write is pending", s, rd_line[s]));
-      if (wb_send_valid[s] && wb_send_line[s] == rd_line[s])
-        fail($sformatf("slice %0d read of %h taken beside its write", s, rd_line[s]));
+      rd_staged[s] = 1;
+      rd_staged_line[s] = rd_line[s];
       rd_busy[s][e] = 1;
       rd_busy_line[s][e] = rd_line[s];
-      rd_expect[s][e] = golden.exists(rd_line[s]) ? golden[rd_line[s]] : init_value(rd_line[s]);
-      rd_known[s][e] = !uncertain.exists(rd_line[s]);
       rd_returned[s][e] = 0;
       rd_written[s][e] = 0;
       rd_out_count[s]++;
@@ -486,11 +511,6 @@ module tb_mem_handler;
         fail($sformatf("slice %0d has %0d reads out", s, rd_out_count[s]));
     end
 
-    // Read limit: the handler must refuse only when it has to
-    if (rd_valid[s] && !rd_ready[s] && rd_out_count[s] < MAX_READS && !line_near_write(
-            s, rd_line[s]
-        ) && !p_rd_valid[s] && !(wb_send_valid[s] && wb_send_line[s] == rd_line[s]))
-      fail($sformatf("slice %0d refused a read without cause", s));
 
     // Read data into the buffer
     if (buf_wr_valid[s] && buf_wr_ready[s]) begin
