@@ -19,7 +19,7 @@ PNR_RESULTS := $(PNR_FLOW_DIR)/results/asap7/$(PNR_TOP)/base
 PNR_EQ_DIR := $(PNR_ROOT)/eqcheck
 
 ASAP7_DIR := $(FLOW_HOME)/platforms/asap7
-PNR_MACROS := fakeram7_256x256 fakeram7_256x32 fakeregfile_64x64
+PNR_MACROS := fakeram7_256x256 fakeram7_256x32 fakeregfile_64x64 fakeregfile_32x46
 PNR_MACRO_LIBS := $(foreach macro,$(PNR_MACROS),$(ASAP7_DIR)/lib/NLDM/$(macro).lib)
 
 # Synthesis at the slow corner, with the flow's technology and cell LEF
