@@ -69,8 +69,8 @@ module hyl_mem_handler_chk (
   logic                         all_free;
 
   // A read is checked when it is first offered to the port
-  logic rd_offer_held;
-  wire  rd_offer_start = m_mem_rd_valid && !rd_offer_held;
+  logic                         rd_offer_held;
+  wire                          rd_offer_start = m_mem_rd_valid && !rd_offer_held;
 
   always_ff @(posedge clk) begin
     if (rst) rd_offer_held <= 1'b0;
@@ -148,7 +148,9 @@ module hyl_mem_handler_chk (
   a_no_read_of_written_line :
   assert property (@(posedge clk) disable iff (rst) rd_offer_start |-> !rd_line_written)
   else
-    $error("hyl_mem_handler: read of line %h offered while a write to it is pending", m_mem_rd_line);
+    $error(
+        "hyl_mem_handler: read of line %h offered while a write to it is pending", m_mem_rd_line
+    );
 
   a_no_second_write :
   assert property (@(posedge clk) disable iff (rst) wr_take |-> !wr_line_pending)

@@ -20,7 +20,7 @@ module hyl_sram_1r1w #(
     output wire [ WIDTH-1:0] rdata
 );
 
-`include "hyl_sram_macros.vh"
+  `include "hyl_sram_macros.vh"
 
   localparam USE_MACRO = DEPTH * WIDTH > FLOP_MAX_BITS;
   localparam MACRO = best_macro(1);

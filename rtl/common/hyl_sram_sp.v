@@ -19,7 +19,7 @@ module hyl_sram_sp #(
 
   localparam FLOP_MAX_BITS = 4096;
 
-`include "hyl_sram_macros.vh"
+  `include "hyl_sram_macros.vh"
 
   localparam USE_MACRO = DEPTH * WIDTH > FLOP_MAX_BITS;
   localparam MACRO = best_macro(0);

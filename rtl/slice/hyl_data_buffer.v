@@ -55,10 +55,10 @@ module hyl_data_buffer (
   localparam DATA_W = `HYL_BEAT_W;
 
   // Fill flags: set by a memory write of the slot, cleared by any other write
-  reg  [  FILL_SLOTS-1:0] fill_reg;
-  reg  [  FILL_SLOTS-1:0] fill_next;
+  reg  [FILL_SLOTS-1:0] fill_reg;
+  reg  [FILL_SLOTS-1:0] fill_next;
 
-  wire [  SLOT_SPACE-1:0] fill_space = {{(SLOT_SPACE - FILL_SLOTS) {1'b0}}, fill_reg};
+  wire [SLOT_SPACE-1:0] fill_space = {{(SLOT_SPACE - FILL_SLOTS) {1'b0}}, fill_reg};
 
   // Write grants
   wire [    HALVES-1:0] arr_wr_half = {arr_wr_valid && arr_wr_beat, arr_wr_valid && !arr_wr_beat};
@@ -126,8 +126,11 @@ module hyl_data_buffer (
           .rdata(half_rdata[half*DATA_W+:DATA_W])
       );
 
-      // Kept in macros although it is small, so that no line sits in flops
-      wire wb_write_enable = write_enable && write_slot[`HYL_SLOT_W-1:WB_W] == WB_FIRST[`HYL_SLOT_W-1:WB_W];
+      // Kept in macros although it is small, so that no line sits in flops.
+      // It is read in every cycle, because a memory write's valid comes late,
+      // after the handler's pending-write compare.
+      wire wb_write_enable = write_enable &&
+          write_slot[`HYL_SLOT_W-1:WB_W] == WB_FIRST[`HYL_SLOT_W-1:WB_W];
 
       hyl_sram_1r1w #(
           .DEPTH        (WB_SLOTS),
@@ -140,7 +143,7 @@ module hyl_data_buffer (
           .we   (wb_write_enable),
           .waddr(write_slot[WB_W-1:0]),
           .wdata(write_data),
-          .re   (mw_rd_grant),
+          .re   (1'b1),
           .raddr(mw_rd_slot[WB_W-1:0]),
           .rdata(wb_rdata[half*DATA_W+:DATA_W])
       );

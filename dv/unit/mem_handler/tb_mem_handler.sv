@@ -474,8 +474,8 @@ module tb_mem_handler;
     // Read offered to the port, checked against the writes when first offered
     if (p_rd_valid[s] && !rd_offer_held[s]) begin
       if (line_written(s, p_rd_line[s*LW+:LW]))
-        fail($sformatf("slice %0d read of %h offered while a write is pending", s,
-                       p_rd_line[s*LW+:LW]));
+        fail($sformatf(
+             "slice %0d read of %h offered while a write is pending", s, p_rd_line[s*LW+:LW]));
       if (wb_send_valid[s] && wb_send_line[s] == p_rd_line[s*LW+:LW])
         fail($sformatf("slice %0d read of %h offered beside its write", s, p_rd_line[s*LW+:LW]));
       e = p_rd_id[s*5+:5];
@@ -486,8 +486,9 @@ module tb_mem_handler;
     rd_offer_held[s] = p_rd_valid[s] && !p_rd_ready[s];
 
     // A staged read may be held back only by a write of its line
-    if (rd_staged[s] && !p_rd_valid[s] && !line_near_write(s, rd_staged_line[s]) &&
-        !(wb_send_valid[s] && wb_send_line[s] == rd_staged_line[s]))
+    if (rd_staged[s] && !p_rd_valid[s] && !line_near_write(
+            s, rd_staged_line[s]
+        ) && !(wb_send_valid[s] && wb_send_line[s] == rd_staged_line[s]))
       fail($sformatf("slice %0d held read of %h without cause", s, rd_staged_line[s]));
 
     // Read limit: the handler must refuse only while a read is staged or at the limit
