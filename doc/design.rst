@@ -330,65 +330,92 @@ Data array and data buffer
 Each of the four banks has 8,192 rows of 256 data bits and 32 check bits,
 one SECDED byte per 64-bit word. A row is {set[9:2], way, beat}, so a line is
 two consecutive rows of one bank. A command holds its bank for two cycles,
-one per beat.
+one per beat, and reaches the bank two cycles after it is given. Reads and
+writes take the same two cycles, so the caller's rule that commands to one
+bank are at least two cycles apart still keeps them apart at the bank.
 
 =====  ================================================================
 Read   Work
 =====  ================================================================
-A      Bank address driven (beat 0, then beat 1 in the next cycle)
-B      Macro output into the shared raw register (288 bits)
-C      Check and correct, into the corrected register
-D      Beat written to the buffer slot, line done after beat 1
+A      Row, enable and write select registered for the bank
+B      Bank driven from those registers (beat 0, then beat 1)
+C      Macro output into the shared raw register (288 bits)
+D      Checked, corrected and written to the buffer slot, line done
+       after beat 1
 =====  ================================================================
 
 A write reads beat 0 from the buffer in its command cycle and beat 1 in the
-next, encodes each beat on the way, and writes it into the bank one cycle
-after its buffer read. A single-bit error is corrected in line and counted.
-An uncorrectable one sets the slot's poison flag, is logged with its bank and
-row, and makes the commit report grant "none" (see `Errors`_).
+next. In the cycle after each buffer read the beat is encoded into the
+288-bit write register, which drives the data and check macros of all four
+banks in the cycle after that. Each bank has its own address registers, so
+no command register fans out to more than one bank. A single-bit error is
+corrected in line and counted. An uncorrectable one sets the slot's poison
+flag, is logged with its bank and row, and makes the commit report grant
+"none" (see `Errors`_).
+
+The correction runs in the same cycle as the buffer write, where the older
+design had a register between them. That keeps the read at four cycles from
+command to buffer write, which the tag pipeline's commit delay and the
+tracker's match timing both count on.
 
 The data buffer holds 48 slots: tracker entries 0 to 31, incoming writebacks
 32 to 39 (one per core) and outgoing writebacks 40 to 47 (the writeback
-buffer). It is split into a beat-0 half and a beat-1 half, each a 48 x 256
-one-read, one-write register file, so both beats of one line can move in one
-cycle and beats of two lines can move in one cycle when they use different
-halves. Each port has a fixed order of users.
+buffer). Its main storage is split into a beat-0 half and a beat-1 half,
+each a 48 x 256 one-read, one-write register file, so both beats of one line
+can move in one cycle and beats of two lines can move in one cycle when they
+use different halves. Memory traffic has halves of its own, so that it never
+waits for the data array or the fabric.
 
-=============  ======================================================================
-Port           Users, first to last
-=============  ======================================================================
-Write          Data array read results (fixed slot, never refused), memory read data
-               (both halves at once), core data (writeback, snoop and I/O beats)
-Read           Data array writes (fixed slot, never refused), read data to the fabric,
-               memory writes (both halves at once)
-=============  ======================================================================
+=================  ==========  ===================================  ======================================
+Halves             Slots       Write port                           Read port
+=================  ==========  ===================================  ======================================
+Main               0 to 47     Data array read results (fixed       Data array writes (fixed slot, never
+                               slot, never refused), then core      refused), then read data to the
+                               data (writeback, snoop and I/O)      fabric
+Fill               0 to 31     Memory read data, both halves at     Data array writes and read data to the
+                               once                                 fabric, for slots filled from memory
+Writeback          40 to 47    A copy of every main write to        Memory writes, both halves at once
+                               these slots
+=================  ==========  ===================================  ======================================
 
-The read data sender is not refused either. The tracker holds back its
-match request in a cycle when a data array write is three cycles away,
-because that write would take the buffer read port in the cycle our beat 0
-read needs it. A poison flag per slot follows the error state of the data in
-the slot and becomes the ``err`` bit of the outgoing beats.
+A flag per entry slot says whether the slot's line is in the fill halves. A
+memory write sets it, and any data array or core write of the slot clears
+it, so a line that came from memory and is later written by a core is read
+from the main halves. The flag covers the whole line, so a slot filled from
+memory must be written in full before it is read from the main halves again
+(a snoop response that brings only beat 0 would leave beat 1 stale). The
+slot's users in the tracker always write whole lines.
+
+The data array and the read data sender meet only on the same half of the
+same pair. The read data sender is not refused either. The tracker holds
+back its match request in a cycle when a data array write is three cycles
+away, because that write could take the read port our beat 0 read needs. A
+poison flag per slot follows the error state of the data in the slot and
+becomes the ``err`` bit of the outgoing beats.
 
 Memory handler and ports
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-``hyl_mem_handler`` takes reads from the tracker's read queue, checks them
-against writes in progress, and sends them through a one-entry output stage
-with at most 28 outstanding. Read data goes straight into the entry's buffer
-slot, both halves in one cycle, and the tracker hears of it in the next
-cycle. A read held by a read-after-write hazard also holds the reads behind
-it in the queue.
+``hyl_mem_handler`` takes reads from the tracker's read queue into a
+one-entry stage, with at most 28 outstanding. The staged read is checked
+against writes in progress in every cycle, and is offered to the port once
+it is clear. From then on it stays offered until the port takes it, so a
+write sent later does not take it back. The read data goes straight into the
+entry's fill slot, both halves in one cycle and never refused, and the
+tracker hears of it in the next cycle. A read held by a read-after-write
+hazard also holds the reads behind it in the queue. Taking the read before
+the check keeps the tracker's queue output out of the compare logic.
 
 The writeback buffer has eight entries, each in state ``FREE``,
 ``RESERVED`` or ``SENT``. A miss reserves one before it sends any
 back-invalidation. When the victim's data is in the entry (from a snoop or
 from a ``VICT`` pass that reads the LLC copy), the tracker sends it with its
 line address, and if no data turned up it cancels the reservation. Sent
-entries leave in send order. The head is read from the buffer and offered to
-the port in the next cycle, and the entry is freed as soon as the port takes
-the write data. Its address then moves to a 24-entry pending-write list until
-the write response comes back, so a stream of dirty victims is limited by
-memory bandwidth and not by write latency.
+entries leave in send order. The head is read from the writeback halves and
+offered to the port in the next cycle, and the entry is freed as soon as the
+port takes the write data. Its address then moves to a 24-entry
+pending-write list until the write response comes back, so a stream of dirty
+victims is limited by memory bandwidth and not by write latency.
 
 The pending list keeps line bits [15:0] only. Two lines of one slice that
 agree there are 4 MiB apart, and a false match only delays an access. A read
@@ -524,10 +551,10 @@ Cycle  Where             What happens
 4      S1                Tag columns and replacement row read, lock mask, list joined
 5      S2                16-way compare, hit found
 6      Decide            Grant decided, data array read of the hit way launched
-7      Data A            Bank driven for beat 0 (the pass writes its tag in W)
-8      Data B            Beat 0 in the raw register, bank driven for beat 1
-9      Data C            Beat 0 checked and corrected
-10     Data D, match     Beat 0 written to the entry's slot, match requested and made,
+7      Data A            Bank address registered for beat 0 (the pass writes its tag in W)
+8      Data B            Bank driven for beat 0
+9      Data C            Beat 0 in the raw register, bank driven for beat 1
+10     Data D, match     Beat 0 corrected and written to the entry's slot, match requested and made,
                          go registered
 11     Tracker           Go taken
 12     Tracker           Fixed delay, no work
@@ -647,7 +674,10 @@ Total (limit)      45 (56)      33               42 (44)
 
 The RAM wrappers (``hyl_sram_sp`` and ``hyl_sram_1r1w``) build an array
 over 4,096 bits from the platform macro that gives the least placed area
-when tiled, and smaller arrays from flops. The macros have no write mask, so
+when tiled, and smaller arrays from flops. Both take their macros from one
+table (``rtl/include/hyl_sram_macros.vh``) with each macro's depth, width and
+placed area. The writeback halves of the data buffer hold 2,048 bits each,
+and are built from macros all the same, so that no line is kept in flops. The macros have no write mask, so
 arrays that are written one way at a time have one macro column per way.
 The choice leaves some macro bits unused, because no macro fits the arrays' widths. The
 inclusive tag entry (43 bits) takes a 64-bit macro word, and the filter's
@@ -665,6 +695,8 @@ Check bits           8,192 x 32            fakeram7_2048x39     4         16
 Filter columns       12 columns 256 x 41   fakeram_256x64       12        48
 Filter NRU row       256 x 17              fakeram_64x20        4         16
 Data buffer          two halves 48 x 256   fakeregfile_64x64    none      8
+Buffer fill          two halves 32 x 256   fakeregfile_32x46    none      12
+Buffer writeback     two halves 8 x 256    fakeregfile_32x46    none      12
 ===================  ====================  ===================  ========  =========
 
 The filter rows apply to the non-inclusive build once the filter is
@@ -708,6 +740,31 @@ paths run from the data array's command registers to the address pins of the
 the non-inclusive build the worst path runs from the data buffer's beat
 select through the SECDED encoder to the check macros' write data. These
 runs do not show whether the design meets timing.
+
+After the data array's write register, its bank address registers, the
+buffer's memory halves and the staged memory read were added, we
+synthesized one slice on its own in both builds with the ``synth`` recipe
+(``make synth-inc`` and ``make synth-noninc`` with ``TOP=hyl_slice``, a file
+list of the slice's RTL and ``syn/hyl_slice.sdc``). The full eight-slice
+``make synth`` was not repeated, because the run was killed for lack of
+memory.
+
+======================  =========  =============
+Module                  Inclusive  Non-inclusive
+======================  =========  =============
+``hyl_data_array``      767        767
+``hyl_mem_handler``     856        856
+``hyl_data_buffer``     91         91
+Slice total             7,532      7,923
+======================  =========  =============
+
+That is 125 flops a slice more than the 7,407 and 7,798 above, mostly the
+288-bit encoded write word and the per-bank address registers, less the
+corrected-beat register that the read no longer needs. The worst path that
+starts or ends in the data array, the data buffer or the memory handler had
+a slack of +398 ps (inclusive) and +297 ps (non-inclusive). The worst paths
+of the slice (-331 ps and -341 ps) run inside the tag pipeline's bank
+reservations.
 
 Deviations from the plan
 ------------------------

@@ -2,8 +2,9 @@
 
 // RAM with one read and one write port on the same clock. Arrays over
 // FLOP_MAX_BITS bits are built from the cheapest ASAP7 fakeregfile macro,
-// tiled in depth and width, and smaller ones from flops. The write mask is tied high. A read of
-// the word being written in the same cycle returns the old contents.
+// tiled in depth and width, and smaller ones from flops. The write mask is
+// tied high. A read of the word being written in the same cycle returns the
+// old contents.
 module hyl_sram_1r1w #(
     parameter DEPTH = 64,
     parameter WIDTH = 64,
