@@ -2,15 +2,17 @@
 safety
 progress
 reach cover
+longest cover
 
 [options]
 safety: mode prove
 safety: depth 1
-progress: mode bmc
-progress: depth 40
+progress: mode prove
+progress: depth 3
 progress: vcd off
 cover: mode cover
-cover: depth 20
+reach: depth 20
+longest: depth 24
 cover: vcd off
 timeout 600
 
@@ -21,8 +23,9 @@ cover: smtbmc yices
 
 [script]
 safety: read_slang --top hyl_fabric_match_fv +incdir+. hyl_rr_arb.v hyl_fabric_match.v hyl_fabric_ddat.v hyl_fabric_match_fv.sv
-progress: read_slang --top hyl_fabric_match_fv -G PROGRESS=1 +incdir+. hyl_rr_arb.v hyl_fabric_match.v hyl_fabric_ddat.v hyl_fabric_match_fv.sv
+progress: read_slang --top hyl_fabric_match_fv -G PROGRESS=1 -G DEST_DEPTH=8 +incdir+. hyl_rr_arb.v hyl_fabric_match.v hyl_fabric_ddat.v hyl_fabric_match_fv.sv
 reach: read_slang --top hyl_fabric_match_fv +incdir+. hyl_rr_arb.v hyl_fabric_match.v hyl_fabric_ddat.v hyl_fabric_match_fv.sv
+longest: read_slang --top hyl_fabric_match_fv -G PROGRESS=1 -G DEST_DEPTH=8 +incdir+. hyl_rr_arb.v hyl_fabric_match.v hyl_fabric_ddat.v hyl_fabric_match_fv.sv
 prep -top hyl_fabric_match_fv
 memory_map
 

@@ -25,10 +25,9 @@ module hyl_fabric_match_fv #(
   localparam COUNT_W = 8;
   localparam WAIT_W = 7;
 
-  // A slice that keeps asking for one destination should be matched within
-  // one round of the eight slices at that destination, at four cycles per
-  // line for a destination of four credits that returns them at once
-  localparam [WAIT_W-1:0] BOUND = 4 * NS;
+  // A slice that keeps asking for one destination has its go within two
+  // cycles per diagonal and one more, while the destination has credits
+  localparam [WAIT_W-1:0] BOUND = 2 * NA + 1;
   localparam [WAIT_W-1:0] LONG_WAIT = 8;
 
   // Reset in the first cycle and whenever the environment asks for it
@@ -112,12 +111,13 @@ module hyl_fabric_match_fv #(
 
   // ---------------------------------------------------------------------------
   // Destinations: credits for free buffer slots only, and a buffer that
-  // empties at the destination's own pace (at once while progress is checked)
+  // empties at the destination's own pace
 
   logic [COUNT_W-1:0] held_reg[0:NA-1];
   logic [COUNT_W-1:0] buffered_reg[0:NA-1];
   logic [COUNT_W-1:0] uncredited_reg[0:NA-1];
   logic [NA-1:0] drain;
+  logic [NS-1:0] go_by_dest[0:NA-1];
 
   genvar d;
   genvar s;
@@ -136,13 +136,10 @@ module hyl_fabric_match_fv #(
 
       wire matched = |go_here;
 
-      if (PROGRESS) begin : g_prompt
-        assign m_ddat_credit[d] = uncredited_reg[d] != '0;
-        assign drain[d] = buffered_reg[d] != '0;
-      end else begin : g_free
-        assign m_ddat_credit[d] = dest_credit[d];
-        assign drain[d] = dest_drain[d];
-      end
+      assign go_by_dest[d] = go_here;
+
+      assign m_ddat_credit[d] = dest_credit[d];
+      assign drain[d] = dest_drain[d];
 
       // Credits the match holds for the destination, by our own count
       always_ff @(posedge clk) begin
@@ -157,10 +154,16 @@ module hyl_fabric_match_fv #(
         end
       end
 
+      // The progress proof lets credits come back at any time, early ones
+      // included, as long as the match never holds more than DEST_DEPTH.
+      // That keeps the beats and buffers out of its model.
       always_comb begin
-        if (!rst) begin
+        if (!rst && !PROGRESS) begin
           assume (!dest_credit[d] || (uncredited_reg[d] != '0));
           assume (!dest_drain[d] || (buffered_reg[d] != '0));
+        end
+        if (!rst && PROGRESS) begin
+          assume (!dest_credit[d] || (held_reg[d] < DEST_DEPTH));
         end
       end
 
@@ -203,10 +206,11 @@ module hyl_fabric_match_fv #(
       wire [CREDIT_W-1:0] match_credits = dut_match.credit_reg[d*CREDIT_W+:CREDIT_W];
 
       always_comb begin
-        if (!rst && !PROGRESS) begin
-          h_credits :
-          assert ({{(COUNT_W - CREDIT_W) {1'b0}}, match_credits} == held_reg[d] - {matched, 1'b0});
+        if (!rst) begin
+          h_credits : assert ({{(COUNT_W - CREDIT_W) {1'b0}}, match_credits} == held_reg[d]);
           h_busy : assert (dut_match.dest_busy_reg[d] == matched);
+        end
+        if (!rst && !PROGRESS) begin
           h_total : assert (total == DEST_DEPTH);
           h_one_line_per_age : assert (lines_clash == '0);
           h_in_range : assert ((uncredited_reg[d] <= DEST_DEPTH) && (in_flight <= DEST_DEPTH));
@@ -227,6 +231,15 @@ module hyl_fabric_match_fv #(
       end
     end
   endgenerate
+
+  // Helper: exactly one top-priority diagonal
+  always_comb begin
+    if (!rst) begin
+      h_one_diagonal :
+      assert ((dut_match.diagonal_reg != '0) &&
+              ((dut_match.diagonal_reg & (dut_match.diagonal_reg - 1'b1)) == '0));
+    end
+  end
 
   // Helpers: the crossbar's route pipeline matches the history
   genvar stage;
@@ -269,8 +282,10 @@ module hyl_fabric_match_fv #(
       wire [AW-1:0] agent = go_agent[s*AW+:AW];
 
       always_comb begin
-        if (!rst && !PROGRESS && go[s]) begin
+        if (!rst && go[s]) begin
           a_known_dest : assert (agent < NA);
+        end
+        if (!rst && !PROGRESS && go[s]) begin
           a_requested : assert (req_before_reg[s*NA+agent]);
         end
       end
@@ -313,26 +328,57 @@ module hyl_fabric_match_fv #(
   wire watched_req = s_ddat_req[watched_slice_reg*NA+watched_dest_reg];
   wire watched_go = go[watched_slice_reg] && (go_agent[watched_slice_reg*AW+:AW] == watched_dest_reg);
 
+  // The destination is short when it could take a line but the match holds
+  // fewer than two of its credits. The bound only covers waits without that.
+  wire watched_matched = |go_by_dest[watched_dest_reg];
+  wire watched_short = !watched_matched && (held_reg[watched_dest_reg] < 2);
+
   always_ff @(posedge clk) begin
-    if (rst || !watched_req || watched_go) begin
+    if (rst || !watched_req || watched_go || watched_short) begin
       wait_reg <= '0;
     end else if (wait_reg != {WAIT_W{1'b1}}) begin
       wait_reg <= wait_reg + 1'b1;
     end
   end
 
+  // Cycles until the second cycle of the watched pair's next turn on top
+  integer diagonal_index;
+  integer pair_diagonal;
+  integer turn_distance;
+
+  always_comb begin
+    diagonal_index = 0;
+    for (step = 0; step < NA; step = step + 1) begin
+      if (dut_match.diagonal_reg[step]) begin
+        diagonal_index = step;
+      end
+    end
+    pair_diagonal = (watched_dest_reg + NA - watched_slice_reg) % NA;
+    turn_distance = (2 * pair_diagonal + 1 - 2 * diagonal_index - dut_match.second_cycle_reg +
+                     2 * NA) % (2 * NA);
+  end
+
   always_comb begin
     if (!rst && PROGRESS) begin
       assume ((asking_reg & ~s_ddat_req) == '0);
       assume (watched_dest_reg < NA);
-      a_matched_in_time : assert (wait_reg < BOUND);
+      a_matched_in_time : assert (wait_reg <= BOUND);
+
+      // A wait ends by the second cycle of the pair's next turn, unless it
+      // began in that very cycle
+      h_wait_to_turn :
+      assert ((wait_reg + turn_distance <= 2 * NA) ||
+              (watched_go && (turn_distance == 2 * NA - 1) && (wait_reg <= BOUND)));
     end
   end
 
   always_comb begin
-    if (!rst) begin
+    if (!rst && !PROGRESS) begin
       c_back_to_back : cover (m_ddat_valid[0] && (&go_history_reg[LATENCY+1][1:0]));
       c_long_wait : cover (watched_go && (wait_reg > LONG_WAIT));
+    end
+    if (!rst && PROGRESS) begin
+      c_longest_wait : cover (watched_go && (wait_reg == BOUND));
     end
   end
 

@@ -61,7 +61,10 @@ module hyl_fabric_chk #(
     input logic [`HYL_NUM_AGENTS-1:0] srsp_head_valid,
     input logic [`HYL_NUM_AGENTS*`HYL_SLICE_W-1:0] srsp_head_slice,
     input logic [`HYL_NUM_AGENTS-1:0] udat_head_valid,
-    input logic [`HYL_NUM_AGENTS*`HYL_SLICE_W-1:0] udat_head_slice
+    input logic [`HYL_NUM_AGENTS*`HYL_SLICE_W-1:0] udat_head_slice,
+
+    // Top-priority diagonal of the read-data match
+    input logic [`HYL_NUM_AGENTS-1:0] ddat_diagonal
 );
 
   localparam NA = `HYL_NUM_AGENTS;
@@ -284,6 +287,10 @@ module hyl_fabric_chk #(
   // Read-data match and beats
   logic [NS*NA-1:0] req_history;
 
+  a_one_diagonal :
+  assert property (@(posedge clk) disable iff (rst) $onehot(ddat_diagonal))
+  else $error("fabric: read-data match top diagonal %b is not one-hot", ddat_diagonal);
+
   always_ff @(posedge clk) begin
     req_history <= s_ddat_req;
   end
@@ -417,5 +424,6 @@ bind hyl_fabric hyl_fabric_chk #(
     .srsp_head_valid(srsp_head_valid),
     .srsp_head_slice(srsp_head_slice),
     .udat_head_valid(udat_head_valid),
-    .udat_head_slice(udat_head_slice)
+    .udat_head_slice(udat_head_slice),
+    .ddat_diagonal(u_match.diagonal_reg)
 );

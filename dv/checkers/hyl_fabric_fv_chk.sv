@@ -1,6 +1,7 @@
 // Bound checker for hyl_fabric: every upstream flit reaches its slice once,
 // unchanged and in order per agent and class, read data reaches its
-// destination as sent, and a match needs two data credits
+// destination as sent, a match needs two data credits, and a line waits for
+// its match no longer than the specification's bound
 `include "hyl_defs.vh"
 
 // The checker reads single fields of wide buses
@@ -36,6 +37,7 @@ module hyl_fabric_fv_chk #(
     input logic [`HYL_NUM_SLICES-1:0] m_udat_valid,
     input logic [`HYL_NUM_SLICES-1:0] m_udat_ready,
     input logic [`HYL_NUM_SLICES*(`HYL_AGENT_W+`HYL_UDAT_W)-1:0] m_udat_flit,
+    input logic [`HYL_NUM_SLICES*`HYL_NUM_AGENTS-1:0] s_ddat_req,
     input logic [`HYL_NUM_SLICES-1:0] s_ddat_go,
     input logic [`HYL_NUM_SLICES*`HYL_AGENT_W-1:0] s_ddat_go_agent,
     input logic [`HYL_NUM_SLICES-1:0] s_ddat_valid,
@@ -47,6 +49,9 @@ module hyl_fabric_fv_chk #(
   localparam int AW = `HYL_AGENT_W;
   localparam int CLASSES = 4;
   localparam int MAX_W = `HYL_UDAT_W;
+
+  // Longest wait for the read-data match, in cycles from the first request
+  localparam int WAIT_BOUND = 2 * NA + 1;
 
   typedef logic [MAX_W-1:0] flit_t;
 
@@ -207,6 +212,26 @@ module hyl_fabric_fv_chk #(
       assert property (@(posedge clk) disable iff (rst) (|matched) |-> credits >= 2)
       else $error("fabric: agent %0d matched with %0d data credits", d, $sampled(credits));
 
+      // A wait counts only while the destination, when free to take a line,
+      // has two credits in the match
+      wire short = !(|matched) && (credits < 2);
+
+      for (genvar s = 0; s < NS; s++) begin : g_wait
+        int waited;
+
+        always_ff @(posedge clk) begin
+          if (rst || !s_ddat_req[s*NA+d] || matched[s] || short) begin
+            waited <= 0;
+          end else begin
+            waited <= waited + 1;
+          end
+        end
+
+        a_matched_in_time :
+        assert property (@(posedge clk) disable iff (rst) waited <= WAIT_BOUND)
+        else $error("fabric: slice %0d waited %0d cycles for agent %0d", s, $sampled(waited), d);
+      end
+
       a_beat_intact :
       assert property (@(posedge clk) disable iff (rst) m_ddat_valid[d] |-> $onehot(
           beat_from
@@ -245,6 +270,7 @@ bind hyl_fabric hyl_fabric_fv_chk #(
     .m_udat_valid   (m_udat_valid),
     .m_udat_ready   (m_udat_ready),
     .m_udat_flit    (m_udat_flit),
+    .s_ddat_req     (s_ddat_req),
     .s_ddat_go      (s_ddat_go),
     .s_ddat_go_agent(s_ddat_go_agent),
     .s_ddat_valid   (s_ddat_valid),
