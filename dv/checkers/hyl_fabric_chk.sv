@@ -5,10 +5,10 @@
 /* verilator lint_off UNUSEDSIGNAL */
 
 module hyl_fabric_chk #(
-    parameter REQ_DEPTH = 4,
+    parameter REQ_DEPTH = 2,
     parameter URSP_DEPTH = 2,
-    parameter SRSP_DEPTH = 4,
-    parameter UDAT_DEPTH = 4,
+    parameter SRSP_DEPTH = 2,
+    parameter UDAT_DEPTH = 2,
     parameter DOWN_CREDIT_W = 6,
     parameter DDAT_LATENCY = 3
 ) (

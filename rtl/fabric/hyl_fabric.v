@@ -6,10 +6,10 @@
 // Downstream, snoops and responses are arbitrated per destination against its
 // credits, and read data goes through an iSLIP match and a steered crossbar.
 module hyl_fabric #(
-    parameter REQ_DEPTH = 4,
+    parameter REQ_DEPTH = 2,
     parameter URSP_DEPTH = 2,
-    parameter SRSP_DEPTH = 4,
-    parameter UDAT_DEPTH = 4,
+    parameter SRSP_DEPTH = 2,
+    parameter UDAT_DEPTH = 2,
     parameter DOWN_CREDIT_W = 6,
     parameter DDAT_LATENCY = 3
 ) (

@@ -29,7 +29,7 @@ module tb_fabric;
   typedef logic [299:0] flit_t;
 
   // Depths the fabric hands out, and the destinations' own buffers
-  int up_depth[CLASSES] = '{4, 2, 4, 4};
+  int up_depth[CLASSES] = '{2, 2, 2, 2};
   int down_depth[3] = '{4, 63, 8};
 
   logic clk = 1'b0;
