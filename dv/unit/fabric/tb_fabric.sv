@@ -28,9 +28,13 @@ module tb_fabric;
 
   typedef logic [299:0] flit_t;
 
-  // Depths the fabric hands out, and the destinations' own buffers
+  // Depths the fabric hands out, and the destinations' own buffers. The I/O
+  // bridge (agent 8) takes no snoops and offers four response and four data
+  // credits.
+  localparam int IO_AGENT = NA - 1;
   int up_depth[CLASSES] = '{2, 2, 2, 2};
   int down_depth[3] = '{4, 63, 8};
+  int io_down_depth[3] = '{0, 4, 4};
 
   logic clk = 1'b0;
   logic rst = 1'b1;
@@ -144,6 +148,9 @@ module tb_fabric;
   int line_queue;  // read lines a slice may hold
   int line_dests;  // destinations of read lines are 0 .. line_dests - 1
   int drain_rate[3];  // percent chance per cycle that a destination frees a slot
+  bit [NA-1:0] up_agents;  // agents that send upstream
+  int line_dest_only;  // -1 any, else every read line goes to this agent
+  int drsp_dest_only;  // -1 any, else every response goes to this agent
   bit probe_req;
   bit probe_ddat;
 
@@ -174,6 +181,8 @@ module tb_fabric;
   longint now;
   int delivered_up[CLASSES][NA];
   int delivered_class[CLASSES];
+  int io_up_seen[CLASSES][NS];
+  int io_down_seen[3][NS];
   int delivered_down[3];
   int core_beats;
   int errors;
@@ -262,6 +271,11 @@ module tb_fabric;
     return (cls * NS + slice) * NA + dest;
   endfunction
 
+  function automatic int depth_of(input int cls, input int dest);
+    if (dest == IO_AGENT) return io_down_depth[cls];
+    return (cls == SNP && dest >= NC) ? 0 : down_depth[cls];
+  endfunction
+
   task automatic fail(input string message);
     errors++;
     $error("%0d: %s", now, message);
@@ -290,6 +304,7 @@ module tb_fabric;
     end
     delivered_up[cls][agent]++;
     delivered_class[cls]++;
+    if (agent == IO_AGENT) io_up_seen[cls][slice]++;
     if (probe_sent >= 0 && cls == REQ && probe_seen < 0) begin
       probe_seen = now - 1;
     end
@@ -309,10 +324,11 @@ module tb_fabric;
       fail($sformatf("agent %0d class %0d: flit from slice %0d differs", dest, cls, slice));
     end
     occupancy[cls][dest]++;
-    if (occupancy[cls][dest] > down_depth[cls]) begin
+    if (occupancy[cls][dest] > depth_of(cls, dest)) begin
       fail($sformatf("agent %0d class %0d: buffer overrun", dest, cls));
     end
     delivered_down[cls]++;
+    if (dest == IO_AGENT) io_down_seen[cls][slice]++;
   endtask
 
   task automatic reset_models();
@@ -332,7 +348,7 @@ module tb_fabric;
     for (int c = 0; c < 3; c++) begin
       for (int d = 0; d < NA; d++) begin
         occupancy[c][d] = 0;
-        credits_owed[c][d] = (c == SNP && d >= NC) ? 0 : down_depth[c];
+        credits_owed[c][d] = depth_of(c, d);
       end
     end
     for (int d = 0; d < NA; d++) mid_line[d] = 1'b0;
@@ -389,7 +405,7 @@ module tb_fabric;
           bit send;
           flit_t flit;
           int slice;
-          send = (agent_credits[c][a] > 0) && pick(up_rate[c]);
+          send = up_agents[a] && (agent_credits[c][a] > 0) && pick(up_rate[c]);
           if (c == REQ && a == 0 && probe_req && agent_credits[c][a] > 0 && probe_sent < 0) begin
             send = 1'b1;
           end
@@ -469,7 +485,7 @@ module tb_fabric;
         if (!drsp_busy[s] && pick(drsp_rate)) begin
           drsp_busy[s] = 1'b1;
           drsp = {
-            4'($urandom_range(NA - 1)),
+            4'((drsp_dest_only >= 0) ? drsp_dest_only : $urandom_range(NA - 1)),
             1'($urandom()),
             5'($urandom()),
             3'(s),
@@ -519,7 +535,7 @@ module tb_fabric;
           end
         end
         if (lines_total[s] < line_queue && pick(line_rate)) begin
-          dest = $urandom_range(line_dests - 1);
+          dest = (line_dest_only >= 0) ? line_dest_only : $urandom_range(line_dests - 1);
           lines_pending[s][dest]++;
           lines_total[s]++;
         end
@@ -586,11 +602,14 @@ module tb_fabric;
       up_target[c] = -1;
       ready_rate[c] = ready;
     end
-    snp_rate   = down;
-    drsp_rate  = down;
-    line_rate  = lines;
+    snp_rate = down;
+    drsp_rate = down;
+    line_rate = lines;
     line_queue = 8;
     line_dests = NA;
+    up_agents = '1;
+    line_dest_only = -1;
+    drsp_dest_only = -1;
     for (int c = 0; c < 3; c++) drain_rate[c] = 60;
   endtask
 
@@ -775,6 +794,41 @@ module tb_fabric;
       fail($sformatf("throughput: utilisation %0.3f under 0.8", utilisation));
     end
     drain("throughput");
+
+    // The I/O bridge as agent 8: every class reaches every slice from it, and
+    // responses and read data reach it from every slice at its own depths
+    set_traffic(60, 80, 40, 40);
+    up_agents = NA'(1) << IO_AGENT;
+    line_dest_only = IO_AGENT;
+    drsp_dest_only = IO_AGENT;
+    snp_rate = 0;
+    for (int s = 0; s < NS; s++) begin
+      for (int c = 0; c < CLASSES; c++) io_up_seen[c][s] = 0;
+      for (int c = 0; c < 3; c++) io_down_seen[c][s] = 0;
+    end
+    for (int c = 0; c < CLASSES; c++) begin
+      for (int a = 0; a < NA; a++) delivered_up[c][a] = 0;
+    end
+    for (int c = 0; c < 3; c++) delivered_down[c] = 0;
+    cycles(2000);
+    for (int s = 0; s < NS; s++) begin
+      for (int c = 0; c < CLASSES; c++) begin
+        if (io_up_seen[c][s] == 0) begin
+          fail($sformatf("I/O agent: no class %0d flit reached slice %0d", c, s));
+        end
+      end
+      if (io_down_seen[DRSP][s] == 0 || io_down_seen[DDAT][s] == 0) begin
+        fail($sformatf("I/O agent: no response or read data from slice %0d", s));
+      end
+    end
+    for (int a = 0; a < IO_AGENT; a++) begin
+      for (int c = 0; c < CLASSES; c++) begin
+        if (delivered_up[c][a] != 0) fail($sformatf("I/O agent: agent %0d sent as well", a));
+      end
+    end
+    $display("I/O agent: %0d requests, %0d read beats through the fabric",
+             delivered_up[REQ][IO_AGENT], delivered_down[DDAT]);
+    drain("io agent");
 
     // Cross-class blocking: data stalled at every slice, snoop credits withheld
     set_traffic(40, 100, 50, 40);
