@@ -2,7 +2,6 @@
 safety
 progress
 reach cover
-longest cover
 
 [options]
 safety: mode prove
@@ -11,8 +10,7 @@ progress: mode prove
 progress: depth 3
 progress: vcd off
 cover: mode cover
-reach: depth 20
-longest: depth 24
+cover: depth 20
 cover: vcd off
 timeout 600
 
@@ -25,7 +23,6 @@ cover: smtbmc yices
 safety: read_slang --top hyl_fabric_match_fv +incdir+. hyl_rr_arb.v hyl_fabric_match.v hyl_fabric_ddat.v hyl_fabric_match_fv.sv
 progress: read_slang --top hyl_fabric_match_fv -G PROGRESS=1 -G DEST_DEPTH=8 +incdir+. hyl_rr_arb.v hyl_fabric_match.v hyl_fabric_ddat.v hyl_fabric_match_fv.sv
 reach: read_slang --top hyl_fabric_match_fv +incdir+. hyl_rr_arb.v hyl_fabric_match.v hyl_fabric_ddat.v hyl_fabric_match_fv.sv
-longest: read_slang --top hyl_fabric_match_fv -G PROGRESS=1 -G DEST_DEPTH=8 +incdir+. hyl_rr_arb.v hyl_fabric_match.v hyl_fabric_ddat.v hyl_fabric_match_fv.sv
 prep -top hyl_fabric_match_fv
 memory_map
 

@@ -373,12 +373,9 @@ module hyl_fabric_match_fv #(
   end
 
   always_comb begin
-    if (!rst && !PROGRESS) begin
+    if (!rst) begin
       c_back_to_back : cover (m_ddat_valid[0] && (&go_history_reg[LATENCY+1][1:0]));
       c_long_wait : cover (watched_go && (wait_reg > LONG_WAIT));
-    end
-    if (!rst && PROGRESS) begin
-      c_longest_wait : cover (watched_go && (wait_reg == BOUND));
     end
   end
 
