@@ -88,7 +88,7 @@ module hyl_fabric_match #(
     for (d = 0; d < NA; d = d + 1) begin : g_top_column
       wire [NS-1:0] column;
 
-      for (s = 0; s < NS; s = s + 1) begin : g_slice
+      for (s = 0; s < NS; s = s + 1) begin : g_row
         assign column[s] = top_claim[s*NA+d];
       end
 
