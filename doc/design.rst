@@ -428,19 +428,103 @@ The slices whose head flit is for a destination are served round-robin while
 the destination has a credit, and the flit leaves through a register. The
 credit counters are six bits wide and start at zero.
 
+The I/O bridge is agent 8 throughout: it has its own four ingress FIFOs, its
+own response output and credit counter, and its own column in the read-data
+match. It takes no snoops, so the snoop outputs cover the cores only.
+
+Credit loops and queue depths
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An upstream credit goes around a three-cycle loop. A flit sent in cycle 0 is
+written into its FIFO at the end of that cycle, is at the head in cycle 1
+and leaves in cycle 1 if its slice input register is free. The credit
+counter counts the freed slot at the end of cycle 1 and pulses the credit in
+cycle 2. The L2 sees the pulse at the end of cycle 2 and can use the credit
+for a flit in cycle 3. With D credits an agent therefore sends at most D
+flits every three cycles on a channel. Three credits would allow one flit
+per cycle, but no target needs that. The busiest channel per core at the
+targets carries 0.4 flits per cycle on requests and CompAcks (80% of the port
+bandwidth is 0.4 lines per cycle), 0.4 on responses when every clean line is
+evicted noisily, and 0.43 data beats per cycle when every streamed line comes
+back as a WriteBack (85% of the memory ports is 0.21 lines per cycle per
+core). Two credits carry 0.67 flits per cycle, so every FIFO is two deep. With
+these depths ``make test`` measured 93.3% of the port bandwidth in
+t_uniform_hits and 95.0% of the memory ports in t_stream_clean, in both
+builds.
+The I/O bridge registers both its credit count and its flits, so its loop
+takes four cycles and it gets half a flit per cycle per channel, which no
+target depends on.
+
+Downstream the loops are the agents' own. The match can use a returned data
+credit in the cycle after the pulse, and the first beat of a line reaches the
+core port five cycles after the match. A line's two credits are back eight
+cycles after its match when the core returns each credit in the cycle after
+the beat, so a core needs eight data credits to take a line every two
+cycles. The L2 models offer eight by default and more in the bandwidth
+tests.
+
+The table gives the flops of the fabric by group, counted from the RTL.
+The ingress FIFOs held 13,626 flops when requests, snoop responses and data
+were four deep.
+
+==========================  =====  ============================================================
+Group                       Flops  Why this size
+==========================  =====  ============================================================
+Ingress FIFOs, 9 agents     7,362  Two entries per class, from the three-cycle credit loop and
+x 4 classes                        the rates above. Each entry holds the flit and its slice.
+Slice input registers,      3,528  One flit per class and slice with its source agent, so each
+8 slices x 4 classes               class streams at one flit per cycle into every slice
+Read-data outputs           2,635  One 274-bit beat register per agent, and per slice a
+                                   four-stage delay line of go and agent that steers both beats
+Snoop and response outputs    824  One flit register per destination, six-bit credit counters
+                                   (a core may offer up to 63 credits)
+Read-data match               257  Credit counters, go and agent registers, busy flags, grant
+                                   and accept pointers, top diagonal
+==========================  =====  ============================================================
+
+Read-data match
+~~~~~~~~~~~~~~~
+
 Read data is matched (``hyl_fabric_match``). A slice raises a request to
 each destination for which it has a line ready. A destination with at least
 two data credits grants one requesting slice round-robin, and each slice
 accepts one of its grants round-robin. The grant pointer moves only when its
 grant is accepted, which is one iSLIP iteration per two-beat line. The match
 is registered as ``go`` to the slice, and both the slice and the destination
-sit out the next cycle, so their second beat can follow without a gap.
+sit out the next cycle, so their second beat can follow without a gap. A
+slice or destination that sits out does not take part in that cycle's
+iSLIP at all, so a destination always grants a slice that can accept.
 ``hyl_fabric_ddat`` delays each go by three cycles, the fixed time from go to
 beat 0 at the slice, and uses the delayed copy to steer both beats into the
 destination's output register. By the plan's estimate, one output queue per
 slice would have held uniform traffic near 60% of the ports' bandwidth by
 head-of-line blocking, which is why the data path is matched rather than
 queued.
+
+iSLIP with one iteration has no useful bound on how long one slice waits
+for one destination. A destination's pointer can stay on a slice that keeps
+accepting other destinations, and that can happen at every slice ahead of
+the waiting one. The specification bounds the wait at 2 x NA cycles (18), so
+the match adds a rotating top-priority diagonal on top of iSLIP. Diagonal k
+pairs slice s with destination (s + k) mod 9. Nine diagonals cover all 72
+pairs, and each stays on top for two cycles, so every pair is on top for two
+cycles out of 18. A requested top pair is matched as soon as its slice and
+destination are free. If one of them is busy in the first cycle, the pair
+claims the other one so that iSLIP cannot take it, and both are free in the
+second cycle. For example, take slice 2 with a line for core 5 on diagonal
+3. If slice 2 was matched to core 1 in the cycle before, it sits out the
+first cycle and core 5 is kept idle for it, and in the second cycle the two
+are matched. A top match is fed to the iSLIP arbiters as their only request
+and grant, so both pointers move past it as for any accepted grant.
+
+Two details keep the claims cheap. A claim is made only when it can lead to
+a match: a slice is not held for a destination that will still be short of
+credits in the second cycle. That prediction needs the destination's credit
+input of the same cycle, so the late claim drops the slice's grants instead
+of its requests, which keeps the credit input away from the grant arbiters.
+The two credits of a matched line are also taken from the counter in the
+busy cycle after the match rather than in the match cycle itself, which
+takes the match result off the counter's input.
 
 I/O bridge
 ----------
@@ -699,6 +783,9 @@ register block (775). A later ``make synth`` run, after the tracker rework
 and with the snoop filter connected, reported 7,407 flops a slice in the
 inclusive build and 7,798 in the non-inclusive build, and 88,290 and 91,418
 for the whole design. The per-unit table above was not repeated for it.
+Since then the fabric's request, snoop-response and data FIFOs went from
+four entries to two, which removes 6,264 flops by the count in the Fabric
+section. ``make synth`` has not been rerun for that change in this text.
 
 The same runs reported a worst slack of -1.44 ns (inclusive) and -1.53 ns
 (non-inclusive) against the 2.5 ns clock, with ideal clocks and wire loads
@@ -715,6 +802,9 @@ Deviations from the plan
 The architecture plan (Hauyne LLC architecture) was reviewed and fixed
 before the RTL was written. The RTL differs from it as follows.
 
+- The read-data match adds a rotating top-priority diagonal to the plan's
+  single iSLIP iteration, because iSLIP alone does not meet the wait bound
+  of the specification ("Channels and credits").
 - The tag pipeline has a victim stage after the write stage. The victim's
   column is re-read in the write slot and comes out of the SRAM one cycle
   later, so the line rebuild and the back-invalidation job need a stage of

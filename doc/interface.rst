@@ -119,11 +119,11 @@ frees. A data beat takes one credit, so a line takes two.
 ==================  =========  ===============  ========================================
 Channel             Direction  Upstream depth   Messages
 ==================  =========  ===============  ========================================
-Request (req)       up         4                ReadShared, ReadUnique, Upgrade,
+Request (req)       up         2                ReadShared, ReadUnique, Upgrade,
                                                 IoRead, IoWritePartial, IoWriteFull
 Response (ursp)     up         2                WriteBack, EvictClean, IoCommit, IoCancel
-Snoop resp (srsp)   up         4                SnpResp, CompAck
-Data (udat)         up         4 beats          WriteBack data, snoop data, I/O write data
+Snoop resp (srsp)   up         2                SnpResp, CompAck
+Data (udat)         up         2 beats          WriteBack data, snoop data, I/O write data
 Snoop (snp)         down       core's own       SnpShared, SnpUnique, SnpInv, SnpOnce
 Response (drsp)     down       core's own       Comp, WbAck, IoReady, IoDone
 Data (ddat)         down       core's own       Read data with the granted state
@@ -135,6 +135,26 @@ state of the request channel.
 
 The two beats of a line are sent beat 0 first. On the downstream data channel
 the beats of different lines are never interleaved on one core port.
+
+The upstream depths are the same for every agent, the I/O bridge included. An
+upstream credit is pulsed two cycles after the flit that used it when the
+slice input is free, so a core that sends in the cycle after it sees a credit
+gets two flits through every three cycles on each channel. The block can use
+a downstream credit in the cycle after its pulse. A core that returns each
+credit in the cycle after the flit needs three snoop or response credits to
+take one flit every cycle, and eight data credits to take one line every two
+cycles.
+
+Read data waits for the core port a bounded time. Inside the block, a slice
+asks for the destination agent once a line for it is complete. If the slice
+keeps asking, the line is taken within 2 x NA cycles of the first cycle of
+the request, where NA is the number of agents (nine: eight cores and the I/O
+bridge), so within 18 cycles, and beat 0 reaches the core port five cycles
+after the line is taken. The bound holds while the block holds at least two
+data credits of the destination in every cycle of the wait, except the cycle
+right after another line was taken for it. A core that offers eight data
+credits and returns each in the cycle after its beat always meets that
+condition.
 
 Flit formats
 ~~~~~~~~~~~~
