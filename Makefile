@@ -84,14 +84,33 @@ $(BUILD_DIR)/test_ref: dv/model/hyl_ref.c dv/model/hyl_ref.h dv/model/test_ref.c
 model:
 	$(MAKE) -C model BUILD_DIR=$(abspath $(BUILD_DIR))/model
 
-# Flops of every kept module, against the specification's 8,000 a slice
-synth: $(addprefix synth-,$(BUILDS))
+# Both builds, each synthesized twice: as built, with wide nets left to
+# layout, and with the design rules of layout repair, which buffers them.
+# syn/synth_report.py prints slack by unit and flops against the
+# specification's 8,000 a slice, and fails on a missing or unreadable report.
+SYNTH_UNITS := syn/units.tsv
+SYNTH_REPAIR_SDC := syn/hyl_llc_repair.sdc
+SYNTH_RUNS := $(BUILDS) $(addsuffix -repair,$(BUILDS))
+.PHONY: $(addprefix synth-run-,$(SYNTH_RUNS))
 
-$(addprefix synth-,$(BUILDS)): synth-%: $(FILELIST) $(SDC)
-	SYNTH_KEEP="$(SYNTH_KEEP)" $(call SYNTH,$(TOP),$(FILELIST),$(inclusive_$*),$(SDC),$(BUILD_DIR)/synth/$*)
-	@awk '/^=== /{module = ($$2 == "design") ? "the whole design" : $$2} /DFF/{flops[module] += $$1} \
-		END{for (m in flops) printf "%s: %d flops in %s\n", "$*", flops[m], m}' \
-		$(BUILD_DIR)/synth/$*/cells.txt | sort -t: -k2 -n
+synth:
+	$(MAKE) --no-print-directory -j 2 $(addprefix synth-run-,$(SYNTH_RUNS))
+	python3 syn/synth_report.py --units $(SYNTH_UNITS) --dir $(BUILD_DIR)/synth $(BUILDS)
+
+$(addprefix synth-,$(BUILDS)): synth-%:
+	$(MAKE) --no-print-directory -j 2 synth-run-$* synth-run-$*-repair
+	python3 syn/synth_report.py --units $(SYNTH_UNITS) --dir $(BUILD_DIR)/synth $*
+
+$(addprefix synth-run-,$(BUILDS)): synth-run-%: $(FILELIST) $(SDC) $(SYNTH_UNITS)
+	rm -rf $(BUILD_DIR)/synth/$* && mkdir -p $(BUILD_DIR)/synth/$* && date +%s > $(BUILD_DIR)/synth/$*/started
+	SYNTH_KEEP="$(SYNTH_KEEP)" $(call SYNTH,$(TOP),$(FILELIST),$(inclusive_$*),$(SDC),$(SYNTH_UNITS),$(BUILD_DIR)/synth/$*)
+	echo "wall $$(( $$(date +%s) - $$(cat $(BUILD_DIR)/synth/$*/started) ))" > $(BUILD_DIR)/synth/$*/wall.txt
+
+$(addprefix synth-run-,$(addsuffix -repair,$(BUILDS))): synth-run-%-repair: $(FILELIST) $(SDC) $(SYNTH_REPAIR_SDC) $(SYNTH_UNITS)
+	rm -rf $(BUILD_DIR)/synth/$*-repair && mkdir -p $(BUILD_DIR)/synth/$*-repair \
+		&& date +%s > $(BUILD_DIR)/synth/$*-repair/started
+	SYNTH_KEEP="$(SYNTH_KEEP)" $(call SYNTH,$(TOP),$(FILELIST),$(inclusive_$*),$(SDC) $(SYNTH_REPAIR_SDC),$(SYNTH_UNITS),$(BUILD_DIR)/synth/$*-repair)
+	echo "wall $$(( $$(date +%s) - $$(cat $(BUILD_DIR)/synth/$*-repair/started) ))" > $(BUILD_DIR)/synth/$*-repair/wall.txt
 
 # One slice at reduced capacity (tools/pnr.mk), placed, routed, timed at both
 # corners and proved equal to its RTL. Every figure is written before any is

@@ -12,10 +12,15 @@ set output_delay_min -50
 
 create_clock -name clk -period $clock_period [get_ports clk]
 
-# Reset is synchronous and timed as data
 set data_inputs [all_inputs -no_clocks]
 set_input_delay -max $input_delay_max -clock clk $data_inputs
 set_input_delay -min $input_delay_min -clock clk $data_inputs
 
 set_output_delay -max $output_delay_max -clock clk [all_outputs]
 set_output_delay -min $output_delay_min -clock clk [all_outputs]
+
+# Reset is synchronous, but before placement its net is one wire to every
+# flop of the design, and only layout builds its buffer tree. We leave it out
+# of the timing here so that its unbuffered fan-out does not stand in for the
+# real paths. The layout run times it as data.
+set_false_path -from [get_ports rst]
