@@ -14,7 +14,8 @@ ELAB_CHECK = gatesyn lint --top $(1) --rules chip --no-latches -GINCLUSIVE=$(3) 
 	--ours $(4) $(addprefix --blackbox ,$(5)) -f $(2)
 
 # Synthesis at the slow corner
-# $(1) top, $(2) file list, $(3) INCLUSIVE value, $(4) SDC, $(5) output folder
+# $(1) top, $(2) file list, $(3) INCLUSIVE value, $(4) SDC files, $(5) unit
+# table, $(6) output folder
 ASAP7_LIB := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYNTH_CELL_LIBS := $(addprefix $(ASAP7_LIB)/asap7sc7p5t_, \
 	AO_RVT_SS_nldm_211120.lib.gz \
@@ -24,4 +25,5 @@ SYNTH_CELL_LIBS := $(addprefix $(ASAP7_LIB)/asap7sc7p5t_, \
 	SIMPLE_RVT_SS_nldm_211120.lib.gz)
 SYNTH_THREADS ?= 2
 SYNTH = SYNTH_LIBS="$(SYNTH_CELL_LIBS) $(MACRO_LIBS)" SYNTH_THREADS=$(SYNTH_THREADS) \
-	gatesyn tools/synth.tcl $(1) $(2) $(3) $(4) $(5)
+	gatesyn tools/synth.tcl $(1) $(2) $(3) "$(4)" $(5) $(6) > $(6).log 2>&1 \
+	|| { tail -n 20 $(6).log; exit 1; }
