@@ -16,6 +16,7 @@ module hyl_coh_engine_chk (
     input logic                              m_snp_ready,
     input logic [`HYL_CORE_W+`HYL_SNP_W-1:0] m_snp_flit,
     input logic [           `HYL_PASS_W-1:0] d_kind,
+    input logic [                       2:0] d_op,
     input logic [            `HYL_ACT_W-1:0] a_act,
     input logic                              a_snoop,
     input logic                              a_need_snpq,
@@ -56,9 +57,11 @@ module hyl_coh_engine_chk (
   assert property (@(posedge clk) disable iff (rst) a_sf_reread |-> a_need_snpq && !a_snoop)
   else $error("hyl_coh_engine: filter victim read back without a snoop queue slot");
 
-  // A memory read is for a fill, so the way it fills is held
+  // A memory read is for a fill, so the way it fills is held, or for an I/O
+  // read, which allocates nothing
   a_fill_holds_way :
-  assert property (@(posedge clk) disable iff (rst) a_mem_read |-> (a_act == ACT_MISS) && a_lock)
+  assert property (@(posedge clk) disable iff (rst)
+      a_mem_read |-> (a_act == ACT_MISS) && (a_lock || (d_op == `HYL_REQ_IO_READ)))
   else $error("hyl_coh_engine: memory read without a held way");
 
   // A filter victim is read back by a request's first decision only, which
@@ -96,6 +99,7 @@ bind hyl_coh_engine hyl_coh_engine_chk u_hyl_coh_engine_chk (
     .m_snp_ready (m_snp_ready),
     .m_snp_flit  (m_snp_flit),
     .d_kind      (d_kind),
+    .d_op        (d_op),
     .a_act       (a_act),
     .a_snoop     (a_snoop),
     .a_need_snpq (a_need_snpq),

@@ -25,6 +25,8 @@ module hyl_tag_pipe_chk #(
     input logic [               1:0] da_wr_bank,
     input logic [               2:0] a_act,
     input logic                      a_mem_read,
+    input logic                      a_repl_valid,
+    input logic [               1:0] a_repl_op,
     input logic [     `HYL_ID_W-1:0] d_id,
     input logic [    `HYL_WAY_W-1:0] repl_victim_way,
     input logic [     `HYL_WAYS-1:0] d_cand_reg,
@@ -46,6 +48,7 @@ module hyl_tag_pipe_chk #(
   localparam logic [1:0] SF_EVICT = 2'd3;
 
   localparam logic [2:0] ACT_MISS = 3'd4;
+  localparam logic [1:0] REPL_VICTIM = 2'd1;
 
   // Same-set rule: a pass entering S1 shares its set with no pass ahead of it
   a_same_set :
@@ -123,7 +126,10 @@ module hyl_tag_pipe_chk #(
     end
   end
 
-  wire fill_miss = d_valid_reg && (a_act == ACT_MISS) && a_mem_read;
+  // Every miss that picks a victim way, including a full-line I/O write,
+  // which reads no memory, and not an I/O read, which allocates nothing
+  wire fill_miss = d_valid_reg && (a_act == ACT_MISS) && a_repl_valid && (a_repl_op == REPL_VICTIM);
+  wire unused_mem_read = a_mem_read;
 
   a_victim_candidate :
   assert property (@(posedge clk) disable iff (rst) fill_miss |-> d_cand_reg[repl_victim_way])
@@ -180,6 +186,8 @@ bind hyl_tag_pipe hyl_tag_pipe_chk #(
     .da_wr_bank      (da_wr_bank),
     .a_act           (a_act),
     .a_mem_read      (a_mem_read),
+    .a_repl_valid    (a_repl_valid),
+    .a_repl_op       (a_repl_op),
     .d_id            (d_id_reg),
     .repl_victim_way (repl_victim_way),
     .d_cand_reg      (d_cand_reg),

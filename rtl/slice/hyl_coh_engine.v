@@ -127,6 +127,7 @@ module hyl_coh_engine #(
   localparam [2:0] MODE_SHARE = 3'd2;
   localparam [2:0] MODE_OWNER_SHARE = 3'd3;
   localparam [2:0] MODE_REMOVE = 3'd4;
+  localparam [2:0] MODE_CLEAR = 3'd5;
 
   localparam QUEUE_DEPTH = 4;
   localparam JOB_W = `HYL_NUM_CORES + 1 + `HYL_CORE_W + 2 + `HYL_LINE_W + `HYL_ENTRY_W;
@@ -163,6 +164,9 @@ module hyl_coh_engine #(
   wire is_read_shared = d_op == `HYL_REQ_READ_SHARED;
   wire is_upgrade = d_op == `HYL_REQ_UPGRADE;
   wire is_writeback = d_op[1:0] == `HYL_URSP_WRITE_BACK;
+  wire is_io_read = d_op == `HYL_REQ_IO_READ;
+  wire is_io_full = d_op == `HYL_REQ_IO_WRITE_FULL;
+  wire is_io_write = is_io_full || (d_op == `HYL_REQ_IO_WRITE_PART);
 
   // Presence after the transaction
   reg [2:0] pmode;
@@ -225,7 +229,32 @@ module hyl_coh_engine #(
             end else if (d_hit) begin
               a_lock       = 1'b1;
               a_repl_valid = 1'b1;
-              if (is_upgrade && present) begin
+              if (is_io_read) begin
+                if (owner_case) begin
+                  a_act               = `HYL_ACT_SNOOP;
+                  a_snoop             = 1'b1;
+                  a_need_snpq         = 1'b1;
+                  a_snp_primary_valid = 1'b1;
+                  a_snp_primary_op    = `HYL_SNP_ONCE;
+                  a_snp_count         = 4'd1;
+                end else begin
+                  a_act       = `HYL_ACT_GRANT;
+                  a_llc_read  = 1'b1;
+                  a_commit    = 1'b1;
+                  a_tag_write = 1'b1;
+                end
+              end else if (is_io_write) begin
+                // SnpInv to every holder, then IoReady or the current line
+                if (any_other) begin
+                  a_act       = `HYL_ACT_SNOOP;
+                  a_snoop     = 1'b1;
+                  a_need_snpq = 1'b1;
+                end else begin
+                  a_act      = `HYL_ACT_GRANT;
+                  a_comp     = is_io_full;
+                  a_llc_read = !is_io_full;
+                end
+              end else if (is_upgrade && present) begin
                 if (any_other) begin
                   a_act       = `HYL_ACT_SNOOP;
                   a_snoop     = 1'b1;
@@ -275,6 +304,10 @@ module hyl_coh_engine #(
                   pmode       = MODE_EXCL;
                 end
               end
+            end else if (is_io_read) begin
+              // No core holds a line the LLC misses, and an I/O read allocates nothing
+              a_act      = `HYL_ACT_MISS;
+              a_mem_read = 1'b1;
             end else if (d_set_wait) begin
               // Older waiters for a way in this set go first
               a_act = `HYL_ACT_PARK;
@@ -284,7 +317,7 @@ module hyl_coh_engine #(
             end else begin
               a_act        = `HYL_ACT_MISS;
               a_lock       = 1'b1;
-              a_mem_read   = 1'b1;
+              a_mem_read   = !is_io_full;
               a_repl_valid = 1'b1;
               a_repl_op    = REPL_VICTIM;
               a_vict       = d_vict_valid && (d_vict_dirty || !d_vict_empty);
@@ -320,7 +353,22 @@ module hyl_coh_engine #(
             a_commit    = 1'b1;
             a_lock      = 1'b1;
             a_tag_write = 1'b1;
-            if (is_upgrade && d_comp_mode) begin
+            if (is_io_read) begin
+              // SnpOnce leaves state and presence as they were
+              a_deliver  = d_snp_data;
+              a_llc_read = !d_snp_data;
+            end else if (is_io_write) begin
+              // Dirty data goes into the LLC before the answer, so IoCancel loses nothing
+              a_commit   = 1'b0;
+              pmode      = MODE_CLEAR;
+              a_comp     = is_io_full;
+              a_deliver  = !is_io_full && d_snp_data;
+              a_llc_read = !is_io_full && !d_snp_data;
+              if (d_snp_data && d_snp_dirty) begin
+                a_llc_write = 1'b1;
+                a_tag_dirty = 1'b1;
+              end
+            end else if (is_upgrade && d_comp_mode) begin
               a_grant = `HYL_GRANT_E;
               a_comp  = 1'b1;
               pmode   = MODE_EXCL;
@@ -342,19 +390,33 @@ module hyl_coh_engine #(
           end
 
           `HYL_PASS_FILL: begin
-            a_act        = `HYL_ACT_GRANT;
-            a_commit     = 1'b1;
-            a_lock       = 1'b1;
-            a_deliver    = 1'b1;
-            a_tag_write  = 1'b1;
-            a_tag_new    = 1'b1;
-            a_tag_valid  = !d_fill_err;
-            a_tag_dirty  = 1'b0;
-            a_llc_write  = !d_fill_err;
-            a_grant      = d_fill_err ? `HYL_GRANT_NONE : `HYL_GRANT_E;
-            a_repl_valid = !d_fill_err;
-            a_repl_op    = REPL_FILL;
-            pmode        = MODE_EXCL;
+            a_act = `HYL_ACT_GRANT;
+            if (is_io_read) begin
+              a_commit  = 1'b1;
+              a_deliver = 1'b1;
+            end else if (is_io_write) begin
+              // The victim way stays empty and held until IoCommit or IoCancel
+              a_lock      = 1'b1;
+              a_comp      = is_io_full;
+              a_deliver   = !is_io_full;
+              a_tag_write = 1'b1;
+              a_tag_valid = 1'b0;
+              a_tag_dirty = 1'b0;
+              pmode       = MODE_CLEAR;
+            end else begin
+              a_commit     = 1'b1;
+              a_lock       = 1'b1;
+              a_deliver    = 1'b1;
+              a_tag_write  = 1'b1;
+              a_tag_new    = 1'b1;
+              a_tag_valid  = !d_fill_err;
+              a_tag_dirty  = 1'b0;
+              a_llc_write  = !d_fill_err;
+              a_grant      = d_fill_err ? `HYL_GRANT_NONE : `HYL_GRANT_E;
+              a_repl_valid = !d_fill_err;
+              a_repl_op    = REPL_FILL;
+              pmode        = MODE_EXCL;
+            end
           end
 
           `HYL_PASS_VICT: begin
@@ -362,10 +424,29 @@ module hyl_coh_engine #(
           end
 
           default: begin
-            // Drop the requester after an uncorrectable LLC read
-            a_act       = `HYL_ACT_DONE;
-            a_tag_write = 1'b1;
-            pmode       = MODE_REMOVE;
+            if (is_io_write) begin
+              // IoCommit writes the line dirty into the held way, IoCancel keeps it
+              a_act       = `HYL_ACT_GRANT;
+              a_comp      = 1'b1;
+              a_commit    = 1'b1;
+              a_lock      = 1'b1;
+              a_tag_write = 1'b1;
+              pmode       = MODE_CLEAR;
+              if (!d_comp_mode) begin
+                a_grant      = `HYL_GRANT_M;
+                a_llc_write  = 1'b1;
+                a_tag_new    = 1'b1;
+                a_tag_valid  = 1'b1;
+                a_tag_dirty  = 1'b1;
+                a_repl_valid = 1'b1;
+                a_repl_op    = d_valid_bit ? REPL_HIT : REPL_FILL;
+              end
+            end else begin
+              // Drop the requester after an uncorrectable LLC read
+              a_act       = `HYL_ACT_DONE;
+              a_tag_write = 1'b1;
+              pmode       = MODE_REMOVE;
+            end
           end
         endcase
       end
@@ -552,6 +633,8 @@ module hyl_coh_engine #(
         is_read_shared,
         is_upgrade,
         is_writeback,
+        is_io_read,
+        is_io_write,
         pmode
       };
     end

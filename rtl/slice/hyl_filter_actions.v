@@ -149,6 +149,9 @@ module hyl_filter_actions (
   wire is_read_shared = d_op == `HYL_REQ_READ_SHARED;
   wire is_upgrade = d_op == `HYL_REQ_UPGRADE;
   wire is_writeback = d_op[1:0] == `HYL_URSP_WRITE_BACK;
+  wire is_io_read = d_op == `HYL_REQ_IO_READ;
+  wire is_io_full = d_op == `HYL_REQ_IO_WRITE_FULL;
+  wire is_io_write = is_io_full || (d_op == `HYL_REQ_IO_WRITE_PART);
   wire upgrade_comp = is_upgrade && present;
   wire owner_writeback = is_writeback && presence_excl && present;
 
@@ -264,6 +267,16 @@ module hyl_filter_actions (
             a_lock      = 1'b1;
             a_way_sel   = WAY_HELD;
             a_sf_state  = SF_REDO;
+          end else if (is_io_write) begin
+            // The entry was the I/O write's own line, so the pass that decides
+            // must look it up again
+            a_sf_write  = 1'b1;
+            a_sf_clear  = 1'b1;
+            a_act       = `HYL_ACT_SNOOP;
+            a_snp_count = 4'd0;
+            a_lock      = 1'b1;
+            a_way_sel   = WAY_HELD;
+            a_sf_state  = SF_REDO;
           end else begin
             a_sf_write = 1'b1;
             a_sf_clear = 1'b1;
@@ -271,6 +284,19 @@ module hyl_filter_actions (
           end
         end else if (d_sf_state == SF_REDO) begin
           decide = 1'b1;
+        end else if (is_io_read) begin
+          // SnpOnce answered: the owner's data, the LLC way held, or memory
+          a_act     = `HYL_ACT_GRANT;
+          a_commit  = 1'b1;
+          a_lock    = d_holds;
+          a_deliver = d_snp_data;
+          if (!d_snp_data && d_holds) begin
+            a_llc_read = 1'b1;
+          end else if (!d_snp_data) begin
+            a_act      = `HYL_ACT_MISS;
+            a_commit   = 1'b0;
+            a_mem_read = 1'b1;
+          end
         end else begin
           // Own snoops answered
           a_act            = `HYL_ACT_GRANT;
@@ -313,7 +339,20 @@ module hyl_filter_actions (
 
       `HYL_PASS_FILL: begin
         a_lock = 1'b1;
-        if (d_sf_state == SF_EVICT) begin
+        if (is_io_read) begin
+          a_act     = `HYL_ACT_GRANT;
+          a_lock    = 1'b0;
+          a_commit  = 1'b1;
+          a_deliver = 1'b1;
+        end else if (is_io_write && (d_sf_state != SF_EVICT)) begin
+          // The victim way stays empty and held until IoCommit or IoCancel
+          a_act       = `HYL_ACT_GRANT;
+          a_comp      = is_io_full;
+          a_deliver   = !is_io_full;
+          a_tag_write = 1'b1;
+          a_tag_valid = 1'b0;
+          a_tag_dirty = 1'b0;
+        end else if (d_sf_state == SF_EVICT) begin
           // The victim is settled: its dirty data either went to memory or
           // comes from this entry's slot into the victim's own LLC way
           a_sf_write       = 1'b1;
@@ -422,12 +461,30 @@ module hyl_filter_actions (
       end
 
       default: begin
-        // Drop the requester after an uncorrectable LLC read
-        a_act = `HYL_ACT_DONE;
-        if (d_sf_hit) begin
-          a_sf_write   = 1'b1;
-          a_sf_way_sel = SFW_HIT;
-          pmode        = MODE_REMOVE;
+        if (is_io_write) begin
+          // IoCommit writes the line dirty into the held way, IoCancel keeps it
+          a_act    = `HYL_ACT_GRANT;
+          a_comp   = 1'b1;
+          a_commit = 1'b1;
+          a_lock   = 1'b1;
+          if (!d_comp_mode) begin
+            a_grant      = `HYL_GRANT_M;
+            a_llc_write  = 1'b1;
+            a_tag_write  = 1'b1;
+            a_tag_new    = 1'b1;
+            a_tag_valid  = 1'b1;
+            a_tag_dirty  = 1'b1;
+            a_repl_valid = 1'b1;
+            a_repl_op    = d_valid_bit ? REPL_HIT : REPL_FILL;
+          end
+        end else begin
+          // Drop the requester after an uncorrectable LLC read
+          a_act = `HYL_ACT_DONE;
+          if (d_sf_hit) begin
+            a_sf_write   = 1'b1;
+            a_sf_way_sel = SFW_HIT;
+            pmode        = MODE_REMOVE;
+          end
         end
       end
     endcase
@@ -437,6 +494,79 @@ module hyl_filter_actions (
         // The line is a victim being replaced or back-invalidated
         park       = 1'b1;
         park_retry = 1'b1;
+      end else if (is_io_read) begin
+        // Nothing is allocated. The owner's filter way is held while SnpOnce
+        // is out, so no filter victim choice takes it meanwhile.
+        if (owner_case) begin
+          a_act               = `HYL_ACT_SNOOP;
+          a_snoop             = 1'b1;
+          a_need_snpq         = 1'b1;
+          a_snp_primary_valid = 1'b1;
+          a_snp_primary_op    = `HYL_SNP_ONCE;
+          a_snp_count         = 4'd1;
+          a_lock              = d_hit;
+          a_repl_valid        = d_hit;
+          a_sf_way_sel        = SFW_HIT;
+          a_sf_state_write    = 1'b1;
+        end else if (d_hit) begin
+          a_act        = `HYL_ACT_GRANT;
+          a_llc_read   = 1'b1;
+          a_commit     = 1'b1;
+          a_lock       = 1'b1;
+          a_repl_valid = 1'b1;
+        end else begin
+          a_act      = `HYL_ACT_MISS;
+          a_mem_read = 1'b1;
+        end
+      end else if (is_io_write && any_other) begin
+        // The I/O write back-invalidates its own filter entry as if it were
+        // a victim, holding the hit or the LLC way it will write
+        if (!d_hit && !d_victim_found) begin
+          park       = 1'b1;
+          park_retry = 1'b1;
+        end else begin
+          a_lock           = 1'b1;
+          a_need_snpq      = 1'b1;
+          a_sf_reread      = 1'b1;
+          a_sf_way_sel     = SFW_HIT;
+          a_sf_state_write = 1'b1;
+          a_sf_state       = SF_EVICT;
+          a_way_sel        = d_hit ? WAY_PASS : WAY_VICTIM;
+          if (presence_excl && !d_hit) begin
+            // Dirty data of a line outside the LLC goes to memory
+            a_act     = `HYL_ACT_MISS;
+            a_vict    = 1'b1;
+            a_need_wb = 1'b1;
+          end else begin
+            a_act       = `HYL_ACT_SNOOP;
+            a_snp_count = 4'd1;
+          end
+        end
+      end else if (is_io_write) begin
+        // No holder left: IoReady or the current line from the hit, or an
+        // empty way of the I/O mask first
+        if (d_hit) begin
+          a_act        = `HYL_ACT_GRANT;
+          a_lock       = 1'b1;
+          a_repl_valid = 1'b1;
+          a_comp       = is_io_full;
+          a_llc_read   = !is_io_full;
+        end else if (d_set_wait && !d_busy) begin
+          park = 1'b1;
+        end else if (!d_victim_found) begin
+          park       = 1'b1;
+          park_retry = 1'b1;
+        end else begin
+          a_act        = `HYL_ACT_MISS;
+          a_lock       = 1'b1;
+          a_mem_read   = !is_io_full;
+          a_repl_valid = 1'b1;
+          a_repl_op    = REPL_VICTIM;
+          a_vict       = d_vict_valid && d_vict_dirty;
+          a_vict_dirty = d_vict_valid && d_vict_dirty;
+          a_need_wb    = d_vict_valid && d_vict_dirty;
+          a_way_sel    = WAY_VICTIM;
+        end
       end else if (((!owned && !d_sf_hit) || !d_hit) && d_set_wait && !d_busy) begin
         // Older waiters for a way in this set go first
         park = 1'b1;

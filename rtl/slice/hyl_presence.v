@@ -21,6 +21,7 @@ module hyl_presence (
   localparam [2:0] MODE_SHARE = 3'd2;
   localparam [2:0] MODE_OWNER_SHARE = 3'd3;
   localparam [2:0] MODE_REMOVE = 3'd4;
+  localparam [2:0] MODE_CLEAR = 3'd5;
 
   wire [`HYL_NUM_CORES-1:0] others = cv_in & ~requester;
 
@@ -47,6 +48,10 @@ module hyl_presence (
       MODE_REMOVE: begin
         cv_out   = others;
         excl_out = excl_in && (others != {`HYL_NUM_CORES{1'b0}});
+      end
+      MODE_CLEAR: begin
+        cv_out   = {`HYL_NUM_CORES{1'b0}};
+        excl_out = 1'b0;
       end
       MODE_KEEP: begin
       end

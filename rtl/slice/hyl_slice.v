@@ -519,6 +519,7 @@ module hyl_slice #(
       .mask_update        (wake_update),
       .sf_wake            (sf_wake),
       .cfg_cos_masks      (cfg_cos_masks),
+      .cfg_io_mask        (cfg_io_mask),
       .d_kind             (d_kind),
       .d_op               (d_op),
       .d_agent            (d_agent),
@@ -995,7 +996,6 @@ module hyl_slice #(
   assign evt[`HYL_EVT_ECC_CORRECTED] = ecc_corrected;
   assign evt[`HYL_EVT_PARK] = w_parked;
 
-  // I/O requests do not reach the slices until the bridge lands
-  wire unused_ok = &{1'b0, cfg_io_mask, wb_idle};
+  wire unused_ok = &{1'b0, wb_idle};
 
 endmodule

@@ -55,6 +55,7 @@ module hyl_tag_pipe #(
     output wire             sf_wake,
 
     input wire [`HYL_COS_MASKS_W-1:0] cfg_cos_masks,
+    input wire [       `HYL_WAYS-1:0] cfg_io_mask,
 
     // Decide stage, to and from the coherence engine
     output wire [   `HYL_PASS_W-1:0] d_kind,
@@ -513,7 +514,10 @@ module hyl_tag_pipe #(
     end
   end
 
-  wire [`HYL_WAYS-1:0] s1_allowed = cfg_cos_masks[s1_cos*`HYL_WAYS+:`HYL_WAYS];
+  // An I/O write that misses may only take a way of the I/O mask
+  wire s1_io_write = s1_op[2] && (s1_op[1:0] != 2'b00);
+  wire [`HYL_WAYS-1:0] s1_allowed = s1_io_write ? cfg_io_mask :
+      cfg_cos_masks[s1_cos*`HYL_WAYS+:`HYL_WAYS];
 
   assign s1_valid = s1_valid_reg;
   assign s1_id    = s1_id_reg;
@@ -1035,7 +1039,9 @@ module hyl_tag_pipe #(
   assign commit_read_err  = c_read && da_done_valid && da_done_err;
   assign commit_grant     = commit_read_err ? `HYL_GRANT_NONE : c_out[`HYL_ID_W+:2];
   assign commit_presence  = c_out[`HYL_ID_W+2+:`HYL_NUM_CORES];
-  assign commit_excl      = c_out[`HYL_ID_W+2+`HYL_NUM_CORES] && !commit_read_err;
+  // A read error takes the exclusive bit back only where it takes back a grant
+  assign commit_excl      = c_out[`HYL_ID_W+2+`HYL_NUM_CORES] &&
+      !(commit_read_err && (c_out[`HYL_ID_W+:2] != `HYL_GRANT_NONE));
   assign commit_llc_dirty = c_out[`HYL_ID_W+3+`HYL_NUM_CORES];
 
   // SRAM ports: S1 reads, the write stage writes or reads the victim, and the

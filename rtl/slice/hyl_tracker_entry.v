@@ -88,6 +88,9 @@ module hyl_tracker_entry #(
     input wire commit_err,
     input wire comp_ack,
     input wire slot_done,
+    input wire io_end_take,
+    input wire io_cancel,
+    input wire io_retire,
 
     // State seen by the tracker and the pipeline
     output wire                    valid,
@@ -125,7 +128,9 @@ module hyl_tracker_entry #(
     output wire                    snp_kept,
     output wire                    comp_mode,
     output wire                    fill_err,
-    output wire [             1:0] grant
+    output wire [             1:0] grant,
+    output wire                    io_ended,
+    output wire                    io_retire_want
 );
 
   localparam [2:0] ST_FREE = 3'd0;
@@ -195,6 +200,8 @@ module hyl_tracker_entry #(
   reg commit_pend_next;
   reg fix_pend_reg;
   reg fix_pend_next;
+  reg io_end_reg;
+  reg io_end_next;
 
   // Transaction fields
   reg [`HYL_LINE_W-1:0] line_reg;
@@ -214,8 +221,18 @@ module hyl_tracker_entry #(
   wire vict_read_needed = victim_settled && vict_dirty_reg && !snoop_dirty_data && !vict_read_reg;
   wire vict_quiet = victim_settled && !vict_send && !vict_read_needed && !vict_read_reg;
   wire vict_cancel = vict_quiet && wb_res_reg;
+  wire is_io = !is_eviction && op_reg[2];
+  wire is_io_read = is_io && (op_reg[1:0] == 2'b00);
+  wire is_io_write = is_io && (op_reg[1:0] != 2'b00);
   wire is_read_op = (op_reg == `HYL_REQ_READ_SHARED) || (op_reg == `HYL_REQ_READ_UNIQUE) ||
-      ((op_reg == `HYL_REQ_UPGRADE) && !comp_mode_reg);
+      ((op_reg == `HYL_REQ_UPGRADE) && !comp_mode_reg) || is_io_read ||
+      (op_reg == `HYL_REQ_IO_WRITE_PART);
+  wire dirty_merge = snp_data_reg && snp_dirty_reg &&
+      ((op_reg == `HYL_REQ_READ_SHARED) || is_io_write);
+
+  // An I/O write's line is in once IoCancel, or IoCommit and both its beats,
+  // have arrived
+  wire io_line_in = comp_mode_reg || (beats_reg == 2'b11);
 
   // Same key as the queue that is being left
   wire leave_same = member_reg && leave_valid && (leave_reason == reason_reg) &&
@@ -256,7 +273,7 @@ module hyl_tracker_entry #(
           PH_SNOOP: begin
             want_comb = (snp_count_reg == 4'd0) && data_in;
             kind_comb = `HYL_PASS_SNPDONE;
-            if (snp_data_reg && snp_dirty_reg && (op_reg == `HYL_REQ_READ_SHARED)) begin
+            if (dirty_merge) begin
               duse_comb = `HYL_DUSE_WRITE;
             end else if (!snp_data_reg && is_read_op) begin
               duse_comb = `HYL_DUSE_READ;
@@ -270,12 +287,16 @@ module hyl_tracker_entry #(
             end else begin
               want_comb = !mem_wait_reg && !vict_reg;
               kind_comb = `HYL_PASS_FILL;
-              duse_comb = mem_err_reg ? `HYL_DUSE_NONE : `HYL_DUSE_WRITE;
+              duse_comb = (mem_err_reg || is_io_read) ? `HYL_DUSE_NONE : `HYL_DUSE_WRITE;
             end
           end
           default: begin
-            want_comb = fix_pend_reg && !commit_pend_reg;
+            // The FIX pass also ends an I/O write, writing its line unless cancelled
+            want_comb = fix_pend_reg && !commit_pend_reg && (!is_io_write || io_line_in);
             kind_comb = `HYL_PASS_FIX;
+            if (is_io_write && !comp_mode_reg) begin
+              duse_comb = `HYL_DUSE_WRITE;
+            end
           end
         endcase
       end
@@ -312,6 +333,7 @@ module hyl_tracker_entry #(
     comp_pend_next   = comp_pend_reg;
     commit_pend_next = commit_pend_reg;
     fix_pend_next    = fix_pend_reg;
+    io_end_next      = io_end_reg;
 
     // Writeback data lands before or after its header
     if (wb_beat_valid) begin
@@ -364,8 +386,13 @@ module hyl_tracker_entry #(
           ddat_ready_next  = w_deliver;
           comp_pend_next   = w_comp;
           commit_pend_next = w_commit;
+          fix_pend_next    = 1'b0;
           if (w_lock) begin
             holds_next = 1'b1;
+          end
+          // The slot takes the I/O write's own line next
+          if (is_io_write) begin
+            beats_next = 2'b00;
           end
         end
         `HYL_ACT_SNOOP: begin
@@ -382,7 +409,7 @@ module hyl_tracker_entry #(
         `HYL_ACT_MISS: begin
           state_next      = ST_ACTIVE;
           phase_next      = PH_MISS;
-          holds_next      = 1'b1;
+          holds_next      = w_lock;
           snp_count_next  = 4'd0;
           snp_data_next   = 1'b0;
           snp_dirty_next  = 1'b0;
@@ -471,13 +498,20 @@ module hyl_tracker_entry #(
     end
     if (commit_take) begin
       commit_pend_next = 1'b0;
-      if (commit_err) begin
+      if (commit_err && !is_io) begin
         fix_pend_next = 1'b1;
       end
     end
 
+    // IoCommit or IoCancel
+    if (io_end_take) begin
+      io_end_next    = 1'b1;
+      fix_pend_next  = 1'b1;
+      comp_mode_next = io_cancel;
+    end
+
     // Retirement
-    if (comp_ack || slot_done) begin
+    if (comp_ack || slot_done || io_retire) begin
       state_next       = ST_FREE;
       joined_next      = 1'b0;
       tail_next        = 1'b0;
@@ -488,6 +522,7 @@ module hyl_tracker_entry #(
       comp_pend_next   = 1'b0;
       commit_pend_next = 1'b0;
       fix_pend_next    = 1'b0;
+      io_end_next      = 1'b0;
       vict_next        = 1'b0;
       wb_res_next      = 1'b0;
       beats_next       = 2'b00;
@@ -513,6 +548,7 @@ module hyl_tracker_entry #(
       ddat_ready_next = 1'b0;
       comp_pend_next  = 1'b0;
       fix_pend_next   = 1'b0;
+      io_end_next     = 1'b0;
     end
 
     if (alloc_valid) begin
@@ -526,6 +562,7 @@ module hyl_tracker_entry #(
       comp_pend_next   = 1'b0;
       commit_pend_next = 1'b0;
       fix_pend_next    = 1'b0;
+      io_end_next      = 1'b0;
       vict_next        = 1'b0;
       wb_res_next      = 1'b0;
       mem_wait_next    = 1'b0;
@@ -572,6 +609,7 @@ module hyl_tracker_entry #(
       comp_pend_reg   <= 1'b0;
       commit_pend_reg <= 1'b0;
       fix_pend_reg    <= 1'b0;
+      io_end_reg      <= 1'b0;
     end else begin
       state_reg       <= state_next;
       phase_reg       <= phase_next;
@@ -601,6 +639,7 @@ module hyl_tracker_entry #(
       comp_pend_reg   <= comp_pend_next;
       commit_pend_reg <= commit_pend_next;
       fix_pend_reg    <= fix_pend_next;
+      io_end_reg      <= io_end_next;
     end
   end
 
@@ -691,5 +730,9 @@ module hyl_tracker_entry #(
   assign snp_kept = snp_kept_reg;
   assign comp_mode = comp_mode_reg;
   assign fill_err = mem_err_reg;
+  assign io_ended = io_end_reg;
+  // Retires once IoDone has left
+  assign io_retire_want = io_end_reg && !fix_pend_reg && !comp_pend_reg && !commit_pend_reg &&
+      !inflight_reg && (state_reg == ST_ACTIVE);
 
 endmodule
