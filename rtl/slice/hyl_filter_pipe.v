@@ -129,6 +129,7 @@ module hyl_filter_pipe #(
   wire [SET_W-1:0] writer_set;
   wire [`HYL_WAY_W-1:0] writer_way;
   wire [`HYL_ID_W-1:0] writer_id = SLOT_BASE | {{(`HYL_ID_W - `HYL_CORE_W) {1'b0}}, writer_slot};
+  wire [`HYL_NUM_CORES-1:0] slot_grant = arb_grant[`HYL_ENTRIES+:`HYL_NUM_CORES];
 
   // Filter lookup results
   wire sf_hit;
@@ -310,7 +311,7 @@ module hyl_filter_pipe #(
     if (rst) begin
       s1_writer_read_reg <= 1'b0;
     end else begin
-      s1_writer_read_reg <= writer_claimed && arb_grant[writer_id];
+      s1_writer_read_reg <= writer_claimed && slot_grant[writer_slot];
     end
 
     s2_state_reg <= s1_state;
@@ -419,7 +420,10 @@ module hyl_filter_pipe #(
       !ent_holds[retire_entry[`HYL_ENTRY_W-1:0]];
   assign wake = (retire_filter_only || vw_send_valid) && (|req_set_member);
 
-  // The registered copy of the re-read entry serves the filter's own unit test
-  wire unused_ok = &{1'b0, sf_reread_tag, sf_reread_vector, sf_reread_excl};
+  // The registered copy of the re-read entry serves the filter's own unit
+  // test, and only the writeback slots' grants matter here
+  wire unused_ok = &{
+    1'b0, sf_reread_tag, sf_reread_vector, sf_reread_excl, arb_grant[`HYL_ENTRIES-1:0]
+  };
 
 endmodule

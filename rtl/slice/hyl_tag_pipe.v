@@ -532,8 +532,8 @@ module hyl_tag_pipe #(
   reg [`HYL_WAYS-1:0] s2_hits;
   reg [`HYL_WAYS-1:0] s2_way_valid;
   reg [`HYL_WAYS-1:0] s2_way_dirty;
-  reg [`HYL_WAYS-1:0] s2_way_empty;
-  reg [`HYL_WAYS-1:0] s2_way_excl;
+  wire [`HYL_WAYS-1:0] s2_way_empty;
+  wire [`HYL_WAYS-1:0] s2_way_excl;
   reg [`HYL_WAY_W-1:0] s2_hit_way;
   integer way;
 
@@ -549,21 +549,18 @@ module hyl_tag_pipe #(
     end
   end
 
+  genvar column_way;
   generate
     if (INCLUSIVE != 0) begin : g_presence_bits
-      always @(*) begin
-        for (way = 0; way < `HYL_WAYS; way = way + 1) begin
-          s2_way_empty[way] = s2_row[way*TAG_ENTRY_W+F_CV+:`HYL_NUM_CORES] == {`HYL_NUM_CORES{1'b0}};
-          s2_way_excl[way] = s2_row[way*TAG_ENTRY_W+F_EXCL];
-        end
+      for (column_way = 0; column_way < `HYL_WAYS; column_way = column_way + 1) begin : g_way
+        assign s2_way_empty[column_way] =
+            s2_row[column_way*TAG_ENTRY_W+F_CV+:`HYL_NUM_CORES] == {`HYL_NUM_CORES{1'b0}};
+        assign s2_way_excl[column_way] = s2_row[column_way*TAG_ENTRY_W+F_EXCL];
       end
     end else begin : g_no_presence_bits
-      always @(*) begin
-        for (way = 0; way < `HYL_WAYS; way = way + 1) begin
-          s2_way_empty[way] = s2_way_valid[way] || 1'b1;
-          s2_way_excl[way]  = s2_way_valid[way] && 1'b0;
-        end
-      end
+      // The LLC keeps no presence in this build
+      assign s2_way_empty = {`HYL_WAYS{1'b1}};
+      assign s2_way_excl  = {`HYL_WAYS{1'b0}};
     end
   endgenerate
 

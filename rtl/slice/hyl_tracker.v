@@ -157,43 +157,44 @@ module hyl_tracker #(
 
   localparam NUM_ENT = `HYL_ENTRIES;
   localparam NUM_ALL = `HYL_ENTRIES + `HYL_NUM_CORES;
+  localparam NUM_IDS = 1 << `HYL_ID_W;
   localparam [`HYL_SLICE_W-1:0] MY_SLICE = SLICE_ID;
 
   integer i;
   genvar g;
 
   // Per entry and slot state
-  wire [NUM_ALL-1:0] e_valid;
-  wire [`HYL_LINE_W-1:0] e_line[0:NUM_ALL-1];
-  wire [`HYL_AGENT_W-1:0] e_agent[0:NUM_ALL-1];
-  wire [`HYL_TXID_W-1:0] e_txid[0:NUM_ALL-1];
-  wire [2:0] e_op[0:NUM_ALL-1];
-  wire [`HYL_COS_W-1:0] e_cos[0:NUM_ALL-1];
+  wire [NUM_IDS-1:0] e_valid;
+  wire [`HYL_LINE_W-1:0] e_line[0:NUM_IDS-1];
+  wire [`HYL_AGENT_W-1:0] e_agent[0:NUM_IDS-1];
+  wire [`HYL_TXID_W-1:0] e_txid[0:NUM_IDS-1];
+  wire [2:0] e_op[0:NUM_IDS-1];
+  wire [`HYL_COS_W-1:0] e_cos[0:NUM_IDS-1];
   wire [NUM_ALL-1:0] e_tail;
-  wire [NUM_ALL-1:0] e_holds;
-  wire [`HYL_WAY_W-1:0] e_way[0:NUM_ALL-1];
-  wire [NUM_ALL-1:0] e_member;
-  wire [`HYL_WAIT_W-1:0] e_reason[0:NUM_ALL-1];
-  wire [NUM_ALL-1:0] e_queue_head;
-  wire [NUM_ALL-1:0] e_victim_phase;
+  wire [NUM_IDS-1:0] e_holds;
+  wire [`HYL_WAY_W-1:0] e_way[0:NUM_IDS-1];
+  wire [NUM_IDS-1:0] e_member;
+  wire [`HYL_WAIT_W-1:0] e_reason[0:NUM_IDS-1];
+  wire [NUM_IDS-1:0] e_queue_head;
+  wire [NUM_IDS-1:0] e_victim_phase;
   wire [NUM_ALL-1:0] e_ddat_ready;
   wire [NUM_ALL-1:0] e_comp_pend;
   wire [NUM_ALL-1:0] e_send_req;
   wire [NUM_ALL-1:0] e_cancel_req;
-  wire [`HYL_WB_W-1:0] e_wb_index[0:NUM_ALL-1];
-  wire [NUM_ALL-1:0] e_wb_reserved;
+  wire [`HYL_WB_W-1:0] e_wb_index[0:NUM_IDS-1];
+  wire [NUM_IDS-1:0] e_wb_reserved;
   wire [NUM_ALL-1:0] e_direct_want;
-  wire [NUM_ALL-1:0] e_ack_block;
+  wire [NUM_IDS-1:0] e_ack_block;
   reg io_aged_reg;
-  wire [NUM_ALL-1:0] e_snp_data;
-  wire [NUM_ALL-1:0] e_snp_dirty;
-  wire [NUM_ALL-1:0] e_snp_kept;
-  wire [NUM_ALL-1:0] e_comp_mode;
-  wire [NUM_ALL-1:0] e_fill_err;
+  wire [NUM_IDS-1:0] e_snp_data;
+  wire [NUM_IDS-1:0] e_snp_dirty;
+  wire [NUM_IDS-1:0] e_snp_kept;
+  wire [NUM_IDS-1:0] e_comp_mode;
+  wire [NUM_IDS-1:0] e_fill_err;
   wire [1:0] e_grant[0:NUM_ALL-1];
-  wire [NUM_ALL-1:0] e_io_ended;
+  wire [NUM_IDS-1:0] e_io_ended;
   wire [NUM_ALL-1:0] e_io_retire_want;
-  wire [NUM_ALL-1:0] e_joined;
+  wire [NUM_IDS-1:0] e_joined;
   // List heads and predecessors are read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   wire [NUM_ALL-1:0] e_line_head;
@@ -785,6 +786,35 @@ module hyl_tracker #(
       generation_reg <= !generation_reg;
     end
   end
+
+  // Ids 40 to 63 name no entry. The arrays that pipeline ids index are padded
+  // with zeros up to 64, so no read can pass their end.
+  generate
+    for (g = NUM_ALL; g < NUM_IDS; g = g + 1) begin : g_no_entry
+      assign e_valid[g] = 1'b0;
+      assign e_ack_block[g] = 1'b0;
+      assign e_io_ended[g] = 1'b0;
+      assign e_joined[g] = 1'b0;
+      assign e_snp_data[g] = 1'b0;
+      assign e_snp_dirty[g] = 1'b0;
+      assign e_snp_kept[g] = 1'b0;
+      assign e_comp_mode[g] = 1'b0;
+      assign e_fill_err[g] = 1'b0;
+      assign e_member[g] = 1'b0;
+      assign e_queue_head[g] = 1'b0;
+      assign e_wb_reserved[g] = 1'b0;
+      assign e_victim_phase[g] = 1'b0;
+      assign e_holds[g] = 1'b0;
+      assign e_agent[g] = {`HYL_AGENT_W{1'b0}};
+      assign e_txid[g] = {`HYL_TXID_W{1'b0}};
+      assign e_op[g] = 3'd0;
+      assign e_cos[g] = {`HYL_COS_W{1'b0}};
+      assign e_way[g] = {`HYL_WAY_W{1'b0}};
+      assign e_wb_index[g] = {`HYL_WB_W{1'b0}};
+      assign e_reason[g] = {`HYL_WAIT_W{1'b0}};
+      assign e_line[g] = {`HYL_LINE_W{1'b0}};
+    end
+  endgenerate
 
   generate
     for (g = 0; g < NUM_ALL; g = g + 1) begin : g_entry
