@@ -86,7 +86,8 @@ An entry joins its line's list at its first pass. In the first SRAM cycle
 bits). With no tail, or a tail that retires in that very cycle, the entry is
 the line's head and the pass goes on. Otherwise it becomes the new tail, its
 pass ends as a no-operation, and it waits in ``LINE`` until its predecessor
-retires. A request retires on its CompAck and a writeback slot at its commit.
+retires. A request retires on its CompAck, an I/O write once its IoDone has
+left, and a writeback slot at its commit.
 Note that the join order is the order of first passes, which is the subject
 of the current ordering rework.
 
@@ -122,8 +123,8 @@ The tracker also owns the following.
   ahead of need, so a miss can reserve one in its write stage.
 - The victim line of each writeback buffer entry, written by the victim stage.
 - The read-data sender toward the fabric's match, and the response sender
-  (WbAck for slots, Comp for Upgrades), which holds its choice until the
-  fabric takes it.
+  (WbAck for slots, Comp for Upgrades, IoReady and IoDone for I/O writes),
+  which holds its choice until the fabric takes it.
 - The commit, allocation and retirement hooks of the specification
   ("Verification hooks").
 
@@ -218,6 +219,7 @@ the selector's top bit is set. The selector resets to 512, so followers start
 on BRRIP. The one-in-32 BRRIP choice is a 5-bit counter of BRRIP fills.
 
 The candidates are the ways of the request's class mask that no entry holds.
+An I/O write uses the I/O mask instead, which S1 picks by the entry's opcode.
 The lock mask is formed in S1 by comparing the set of each entry that holds a
 way with the pass's set (32 comparators). Because the same-set rule freezes
 the holdings of a set while its pass is in flight, the mask is exact when it
@@ -274,6 +276,7 @@ Mode               Vector, exclusive bit, forwarder afterwards
 ``OWNER_SHARE``    Owner and requester, or the requester alone and exclusive
                    when the owner answered with final state I
 ``REMOVE``         Requester's bit cleared
+``CLEAR``          Empty vector, not exclusive (I/O writes)
 =================  ===========================================================
 
 Snoop jobs wait in a four-deep queue. A job is a target vector, a primary
@@ -613,6 +616,59 @@ RTL must keep them:
   allowed ways overlap its candidates, and a grant to a waiter wakes the
   entries parked behind it.
 
+Coherent I/O at the home
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The bridge is agent 8 and has no presence bit, so the tables treat the
+whole presence as others. I/O requests use the same entries, passes and
+line lists as core requests. An entry knows it serves the bridge from its
+opcode (bit 2 set), and the decisions live in the same two action tables.
+
+An IoRead that hits sends SnpOnce to an exclusive owner and otherwise reads
+the LLC at once, holding the hit way until its CompAck like any read. Its
+tag is written back unchanged. On a miss it queues a memory read without a
+victim or a held way, and its ``FILL`` pass only delivers the slot. In the
+non-inclusive build the IoRead holds the owner's filter way while SnpOnce is
+out, so no filter victim choice can take it, and a SnpOnce answered without
+data on a line outside the LLC goes on to a memory read.
+
+An I/O write is acquired in three steps.
+
+1. Every holder gets SnpInv. In the inclusive build this is the ``REQ``
+   pass's own snoop job, and a dirty answer is written into the hit way by
+   the ``SNPDONE`` pass. The non-inclusive build evicts the line's own filter
+   entry the way it evicts a filter victim (state ``EVICT``), so dirty data
+   reaches the LLC way of the line, or memory through a writeback buffer
+   entry when the line is not in the LLC, and the filter entry is cleared.
+2. A hit keeps its way. A miss takes a victim among the I/O mask's ways, or
+   parks on the set, settles the victim as a demand miss does, reads memory
+   for a partial write, and its ``FILL`` pass writes the victim way invalid.
+3. The write answers with IoReady, or delivers the current line from its
+   slot (snoop data, an LLC read or the memory data).
+
+The entry then waits in phase ``GRANTED`` with its way held. IoCommit or
+IoCancel reaches it on the response channel by entry number. The header sets
+the entry's ``io_end`` and ``fix_pend`` flags, and a cancel also sets
+``comp_mode``, which an I/O write does not use otherwise. The IoCommit beats
+land in the entry's slot as snoop data does and are counted in ``beats``.
+Once the line is in (or at once after IoCancel) the entry asks for a ``FIX``
+pass, which writes the line dirty into the held way with an empty vector,
+or writes nothing after IoCancel, and commits. IoDone leaves after the
+commit report. When it has left, the entry asks the tracker to retire it.
+The retirement takes a cycle in which no CompAck and no writeback slot
+retires, and a request that has waited a cycle holds back the next CompAck,
+so it is never starved.
+
+Because an I/O write never holds a way before it is acquired, and answers
+without waiting for any other write, an acquired write never waits for a way
+that another write holds. For example, with two I/O ways in a set and two
+writes of one ID, the second is not sent before the first's IoReady, and the
+first already holds its way by then.
+
+The I/O work added one flop to each request entry (``io_end``) and one to
+the tracker (the aging flag of the retirement), 33 flops a slice, counted
+from the RTL.
+
 Errors
 ~~~~~~
 
@@ -751,12 +807,6 @@ before the RTL was written. The RTL differs from it as follows.
 
 The following parts of the plan are not built.
 
-- The slice does not yet implement the home side of the I/O messages
-  (IoRead with SnpOnce, IoWritePartial and IoWriteFull with the I/O mask,
-  IoReady, IoCommit, IoCancel and IoDone). The bridge is complete and
-  connected, but ``cfg_io_mask`` is unused in the slice, an I/O request is
-  decided as a ReadUnique from an agent without a presence bit, and IoCommit
-  and IoCancel are accepted and dropped.
 - The maintenance walker (``hyl_maint_walker``) does not exist, as the
   specification states ("Maintenance").
 

@@ -416,6 +416,82 @@ Dirty data returned to the SnpInv of an I/O write is written into the LLC if
 the line is present there, and otherwise to memory, before the home answers
 with IoReady or the current line. An IoCancel therefore loses nothing.
 
+I/O transactions
+~~~~~~~~~~~~~~~~
+
+The I/O bridge (agent 8) has no presence bit, so for its requests the others
+are the whole presence. An I/O request never allocates a snoop filter entry,
+and only IoCommit allocates an LLC way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 18 36 12 18
+
+   * - Request
+     - Others
+     - Action
+     - Grant
+     - Presence afterwards
+   * - IoRead
+     - one exclusive owner O
+     - SnpOnce to O, then O's data if it sent data, else fallback
+     - none
+     - unchanged
+   * - IoRead
+     - no exclusive owner
+     - fallback
+     - none
+     - unchanged
+   * - IoWritePartial
+     - any
+     - SnpInv to every holder, then the current line: the dirty snoop data if
+       any came, else fallback
+     - none
+     - none
+   * - IoWriteFull
+     - any
+     - SnpInv to every holder, then IoReady
+     - none
+     - none
+   * - IoCommit
+     - none
+     - write the line into the LLC as dirty, then IoDone
+     - M
+     - none
+   * - IoCancel
+     - none
+     - write nothing, then IoDone
+     - none
+     - none
+
+Further rules for I/O requests:
+
+- Data that a SnpOnce returns goes to the bridge only. The LLC copy, its
+  dirty bit and memory are left as they were, also when the data is dirty.
+- An IoRead that misses in the LLC reads memory and fills nothing. It never
+  waits for a way, only behind a locked hit as a core request does.
+- An I/O write that hits keeps the hit way, whatever IO_MASK holds. One that
+  misses takes a victim among the ways of IO_MASK that no entry holds, chosen
+  by the replacement policy, and waits in age order with the other waiters
+  of its set while there is none. The victim is handled like a demand miss's
+  victim (see `Back-invalidation`_), and the home writes the victim way
+  invalid before it answers. A full-line write reads nothing, and a partial
+  write that misses reads memory for the current line.
+- The home answers an I/O write once every snoop response and snoop data
+  beat is in and the dirty data has been written (see `Back-invalidation`_).
+  In the non-inclusive build the line's filter entry is cleared before the
+  answer.
+- IoReady never has ``err`` set, because a full-line write reads nothing. The
+  current line of a partial write, like the data of an IoRead, has ``err`` on
+  at least one beat when the LLC or memory read it came from failed.
+- IoCommit writes the line into the way the write holds, dirty and with an
+  empty vector. The way takes the insertion value after a miss and RRPV 0
+  after a hit. After IoCancel the way keeps its old contents, so the way of
+  a write that missed stays invalid. IoDone leaves after the commit report
+  and never has ``err`` set.
+- An I/O write's entry stays busy until its IoDone has left the slice, and
+  its retirement is reported after that.
+
 Errors
 ~~~~~~
 
