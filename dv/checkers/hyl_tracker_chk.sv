@@ -3,13 +3,14 @@
 
 module hyl_tracker_chk #(
     parameter int NUM_ENT = `HYL_ENTRIES,
-    parameter int NUM_ALL = `HYL_ENTRIES + `HYL_NUM_CORES
+    parameter int NUM_ALL = `HYL_ENTRIES + `HYL_NUM_CORES,
+    parameter int NUM_IDS = 1 << `HYL_ID_W
 ) (
     input logic                                clk,
     input logic                                rst,
-    input logic [                 NUM_ALL-1:0] e_valid,
-    input logic [             `HYL_LINE_W-1:0] e_line         [NUM_ALL],
-    input logic [                 NUM_ALL-1:0] e_joined,
+    input logic [                 NUM_IDS-1:0] e_valid,
+    input logic [             `HYL_LINE_W-1:0] e_line         [NUM_IDS],
+    input logic [                 NUM_IDS-1:0] e_joined,
     input logic [                 NUM_ALL-1:0] e_tail,
     input logic [                 NUM_ALL-1:0] e_line_head,
     input logic [                         5:0] e_pred         [NUM_ALL],
