@@ -19,6 +19,7 @@
 #define ALL_CORES 0xff
 #define IO_WRITES 1024
 #define IO_READS 256
+#define IO_BURSTS 512
 
 /* L2 states */
 #define STATE_I 0
@@ -115,8 +116,18 @@ struct io_write {
     int valid;
     long long line;
     long long order;
+    long long tag;
     unsigned char bytes[LINE_BYTES];
     unsigned long long strobe;
+    long long cycle;
+};
+
+/* Write burst of the I/O port, from its first line write to its B */
+struct io_burst {
+    int valid;
+    long long tag;
+    int open;
+    int cancelled;
     long long cycle;
 };
 
@@ -202,6 +213,7 @@ struct model_state {
     struct eviction_state evictions[NUM_CORES][NUM_SLICES];
     struct io_write io_writes[IO_WRITES];
     struct io_read io_reads[IO_READS];
+    struct io_burst io_bursts[IO_BURSTS];
     long long io_order;
     int io_watched;
 
@@ -212,6 +224,7 @@ struct model_state {
     long stores;
     long retires;
     long io_line_writes;
+    long io_line_cancels;
     long io_line_reads;
     long long longest_life;
 };
@@ -489,6 +502,7 @@ void hyl_ref_init(int inclusive, int seed, int watchdog_cycles)
     memset(model.evictions, 0, sizeof model.evictions);
     memset(model.io_writes, 0, sizeof model.io_writes);
     memset(model.io_reads, 0, sizeof model.io_reads);
+    memset(model.io_bursts, 0, sizeof model.io_bursts);
     model.io_watched = 0;
     model.inclusive = inclusive != 0;
     model.seed = seed;
@@ -705,18 +719,33 @@ static int io_read_commit(const struct slot_state *slot, const struct line_state
                      "IoRead line 0x%llx committed line reads awaiting their data", state->line);
 }
 
-/* The oldest registered write of the line takes effect at the commit. Writes
-   of one line that are open together come from one AXI ID, so the oldest is
-   the one the bridge acquires first. */
+static struct io_burst *io_burst_of(long long tag)
+{
+    int index;
+    for (index = 0; index < IO_BURSTS; index++)
+        if (model.io_bursts[index].valid && model.io_bursts[index].tag == tag)
+            return &model.io_bursts[index];
+    return NULL;
+}
+
+/* The oldest registered write of the line is the one committed or cancelled.
+   Writes of one line that are open together come from one AXI ID, so the
+   oldest is the one the bridge acquires first. A committed write replaces
+   the strobed bytes of the golden line, and a cancelled one leaves it as it
+   was, together with any dirty data that its SnpInv collected. */
 static int io_write_commit(const struct commit_event *event, struct line_state *state)
 {
     struct io_write *oldest = NULL;
+    struct io_burst *burst;
+    int cancelled = event->grant == GRANT_NONE;
     int full;
     int index;
 
     if (!model.io_watched) {
-        memset(state->known, 0, LINE_BYTES);
-        state->golden_core = -1;
+        if (!cancelled) {
+            memset(state->known, 0, LINE_BYTES);
+            state->golden_core = -1;
+        }
         return 0;
     }
     for (index = 0; index < IO_WRITES; index++) {
@@ -725,22 +754,33 @@ static int io_write_commit(const struct commit_event *event, struct line_state *
             oldest = write;
     }
     if (!oldest) {
-        memset(state->known, 0, LINE_BYTES);
-        state->golden_core = -1;
+        if (!cancelled) {
+            memset(state->known, 0, LINE_BYTES);
+            state->golden_core = -1;
+        }
         return ref_error(event->cycle, "I/O write of the line open", "none",
                          "slice %d entry %d line 0x%llx %s commit", event->slice, event->entry,
                          event->line, txn_name(event->txn));
     }
     oldest->valid = 0;
-    model.io_line_writes++;
-    for (index = 0; index < LINE_BYTES; index++) {
-        if (oldest->strobe >> index & 1) {
-            state->golden[index] = oldest->bytes[index];
-            state->known[index] = 1;
-        }
+    burst = io_burst_of(oldest->tag);
+    if (burst) {
+        burst->open--;
+        burst->cancelled += cancelled;
     }
-    state->golden_core = IO_AGENT;
-    state->golden_cycle = event->cycle;
+    if (cancelled) {
+        model.io_line_cancels++;
+    } else {
+        model.io_line_writes++;
+        for (index = 0; index < LINE_BYTES; index++) {
+            if (oldest->strobe >> index & 1) {
+                state->golden[index] = oldest->bytes[index];
+                state->known[index] = 1;
+            }
+        }
+        state->golden_core = IO_AGENT;
+        state->golden_cycle = event->cycle;
+    }
     full = oldest->strobe == ~0ULL;
     if (full != (event->txn == TXN_IO_WRITE_FULL))
         return ref_error(event->cycle, txn_name(full ? TXN_IO_WRITE_FULL : TXN_IO_WRITE_PART),
@@ -921,10 +961,11 @@ static void predict(const struct commit_event *event, const struct line_state *s
         break;
     case TXN_IO_WRITE_PART:
     case TXN_IO_WRITE_FULL:
+        /* Grant M for a committed write, none for a cancelled one */
         for (core = 0; core < NUM_CORES; core++)
             if (before & (1 << core))
                 out->snoop_op[core] = SNP_INV;
-        out->grant_free = 1;
+        out->grant = event->grant == GRANT_NONE ? GRANT_NONE : GRANT_M;
         out->presence = 0;
         out->llc = LLC_ANY;
         out->golden_lost = 1;
@@ -1523,8 +1564,10 @@ void hyl_ref_io_watch(void)
     model.io_watched = 1;
 }
 
-int hyl_ref_io_write(long long line, const svBitVecVal *data, long long strobe, long long cycle)
+int hyl_ref_io_write(long long line, const svBitVecVal *data, long long strobe, long long tag,
+                     long long cycle)
 {
+    struct io_burst *burst;
     int index;
 
     if (not_ready(cycle))
@@ -1532,6 +1575,19 @@ int hyl_ref_io_write(long long line, const svBitVecVal *data, long long strobe, 
     if (bad_line(line) || !data)
         return ref_error(cycle, "fields in range", "line out of range", "I/O write line 0x%llx",
                          line);
+    burst = io_burst_of(tag);
+    for (index = 0; !burst && index < IO_BURSTS; index++) {
+        if (model.io_bursts[index].valid)
+            continue;
+        burst = &model.io_bursts[index];
+        memset(burst, 0, sizeof *burst);
+        burst->valid = 1;
+        burst->tag = tag;
+        burst->cycle = cycle;
+    }
+    if (!burst)
+        return ref_error(cycle, text("at most %d", IO_BURSTS), "more",
+                         "I/O write line 0x%llx open write bursts", line);
     for (index = 0; index < IO_WRITES; index++) {
         struct io_write *write = &model.io_writes[index];
         if (write->valid)
@@ -1539,13 +1595,39 @@ int hyl_ref_io_write(long long line, const svBitVecVal *data, long long strobe, 
         write->valid = 1;
         write->line = line;
         write->order = model.io_order++;
+        write->tag = tag;
         write->strobe = (unsigned long long)strobe;
         write->cycle = cycle;
         unpack_line(data, write->bytes);
+        burst->open++;
         return 0;
     }
     return ref_error(cycle, text("at most %d", IO_WRITES), "more",
                      "I/O write line 0x%llx open line writes", line);
+}
+
+/* B of a write burst: every line write must have been committed or
+   cancelled, because B waits for IoDone and IoDone for the commit */
+int hyl_ref_io_write_done(long long tag, long long cycle)
+{
+    struct io_burst *burst;
+    int cancelled;
+
+    if (not_ready(cycle))
+        return -1;
+    burst = io_burst_of(tag);
+    if (!burst) {
+        ref_error(cycle, "line writes registered", "none", "I/O write burst %lld at its B", tag);
+        return -1;
+    }
+    burst->valid = 0;
+    cancelled = burst->cancelled;
+    if (burst->open != 0) {
+        ref_error(cycle, "every line write committed", text("%d open", burst->open),
+                  "I/O write burst %lld at its B", tag);
+        return -1;
+    }
+    return cancelled;
 }
 
 /* Bytes that the snapshot does not know and that nothing has written since
@@ -1648,6 +1730,15 @@ int hyl_ref_final(void)
                   "end of test I/O write line 0x%llx", write->line);
         write->valid = 0;
     }
+    for (index = 0; index < IO_BURSTS; index++) {
+        struct io_burst *burst = &model.io_bursts[index];
+        if (!burst->valid)
+            continue;
+        pending++;
+        ref_error(model.now, "B", text("first line write at cycle %lld", burst->cycle),
+                  "end of test I/O write burst %lld", burst->tag);
+        burst->valid = 0;
+    }
     for (index = 0; index < IO_READS; index++) {
         struct io_read *read = &model.io_reads[index];
         if (!read->valid)
@@ -1660,11 +1751,11 @@ int hyl_ref_final(void)
     if (out) {
         fprintf(out,
                 "REF-SUMMARY build=%s commits=%ld retires=%ld snoops=%ld grants=%ld loads=%ld "
-                "stores=%ld io_line_writes=%ld io_line_reads=%ld lines=%lu "
+                "stores=%ld io_line_writes=%ld io_line_cancels=%ld io_line_reads=%ld lines=%lu "
                 "longest_entry_cycles=%lld in_flight=%ld errors=%d\n",
                 model.inclusive ? "inclusive" : "non-inclusive", model.commits, model.retires,
                 model.snoops, model.grants, model.loads, model.stores, model.io_line_writes,
-                model.io_line_reads, (unsigned long)model.line_count, model.longest_life,
+                model.io_line_cancels, model.io_line_reads, (unsigned long)model.line_count, model.longest_life,
                 busy + pending, model.errors);
         fflush(out);
     }

@@ -43,9 +43,11 @@ int hyl_ref_l2_state(int core, long long line, int mesif, long long cycle);
 void hyl_ref_store(int core, long long line, const svBitVecVal *data, long long cycle);
 int hyl_ref_load_check(int core, long long line, const svBitVecVal *data, long long cycle);
 
-/* I/O port: line writes as they are issued, line reads as their data arrives */
+/* I/O port: line writes as they are issued, their burst's B, line reads as their data arrives */
 void hyl_ref_io_watch(void);
-int hyl_ref_io_write(long long line, const svBitVecVal *data, long long strobe, long long cycle);
+int hyl_ref_io_write(long long line, const svBitVecVal *data, long long strobe, long long tag,
+                     long long cycle);
+int hyl_ref_io_write_done(long long tag, long long cycle);
 int hyl_ref_io_read_check(long long line, const svBitVecVal *data, long long lanes,
                           long long cycle);
 

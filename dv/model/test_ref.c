@@ -881,7 +881,7 @@ static void wrong_sequences(int inclusive)
     }
 }
 
-/* Planned I/O behaviour, exercised only by the model for now */
+/* I/O rows */
 static void io_rows(int inclusive)
 {
     long long line = pick_line(1, 0);
@@ -905,7 +905,7 @@ static void io_rows(int inclusive)
         hyl_ref_alloc(slice, 9, next());
         snoop(slice, 9, line, &answers[0]);
         snoop(slice, 9, line, &answers[1]);
-        hyl_ref_commit(slice, 9, line, IO_WRITE_FULL, 8, G_E, 0x00, 0, 0, next());
+        hyl_ref_commit(slice, 9, line, IO_WRITE_FULL, 8, G_M, 0x00, 0, 0, next());
         hyl_ref_retire(slice, 9, next());
         request(2, line, RS, 2, NULL, 0, G_E, 0x04, 1, 1, 0x6ff);
     }
@@ -916,7 +916,7 @@ static void io_rows(int inclusive)
     answer = reply(3, INV, FIN_I, 1, 1);
     hyl_ref_alloc(slice, 9, next());
     snoop(slice, 9, line, &answer);
-    hyl_ref_commit(slice, 9, line, IO_WRITE_PART, 8, G_E, 0x00, 0, 1, next());
+    hyl_ref_commit(slice, 9, line, IO_WRITE_PART, 8, G_M, 0x00, 0, 1, next());
     hyl_ref_retire(slice, 9, next());
     request(2, line, RU, 2, NULL, 0, G_E, 0x04, 1, 1, 0x6fe);
     expect_clean();
@@ -926,8 +926,21 @@ static void io_rows(int inclusive)
     answer = reply(0, INV, FIN_I, 0, 0);
     hyl_ref_alloc(slice, 9, next());
     snoop(slice, 9, line, &answer);
-    hyl_ref_commit(slice, 9, line, IO_WRITE_FULL, 8, G_E, 0x02, 0, 0, next());
+    hyl_ref_commit(slice, 9, line, IO_WRITE_FULL, 8, G_M, 0x02, 0, 0, next());
     expect_fault("snoops");
+
+    begin("IoWrite committed with grant E", inclusive);
+    exclusive_at(0, line, 0x600);
+    answer = reply(0, INV, FIN_I, 0, 0);
+    hyl_ref_alloc(slice, 9, next());
+    snoop(slice, 9, line, &answer);
+    hyl_ref_commit(slice, 9, line, IO_WRITE_FULL, 8, G_E, 0x00, 0, 0, next());
+    expect_fault("grant");
+
+    begin("IoRead with a granted state", inclusive);
+    hyl_ref_alloc(slice, 9, next());
+    hyl_ref_commit(slice, 9, line, IO_READ, 8, G_E, 0x00, 0, 0, next());
+    expect_fault("grant");
 }
 
 /* I/O data through the golden memory */
@@ -939,7 +952,19 @@ static void io_commit(long long line, int txn, const struct answer *answer, int 
     hyl_ref_alloc(slice, 9, next());
     if (answer)
         snoop(slice, 9, line, answer);
-    hyl_ref_commit(slice, 9, line, txn, 8, G_NONE, presence, excl, 0, next());
+    hyl_ref_commit(slice, 9, line, txn, 8, txn == IO_READ ? G_NONE : G_M, presence, excl, 0,
+                   next());
+    hyl_ref_retire(slice, 9, next());
+}
+
+static void io_cancel(long long line, int txn, const struct answer *answer)
+{
+    int slice = hyl_ref_slice_of(line);
+
+    hyl_ref_alloc(slice, 9, next());
+    if (answer)
+        snoop(slice, 9, line, answer);
+    hyl_ref_commit(slice, 9, line, txn, 8, G_NONE, 0x00, 0, 0, next());
     hyl_ref_retire(slice, 9, next());
 }
 
@@ -973,12 +998,13 @@ static void io_data_rows(int inclusive)
     svBitVecVal words[16];
     struct answer answer = {3, INV, FIN_I, 1, 1};
     struct answer once = {0, ONCE, FIN_KEEP, 1, 1};
+    int cancelled;
 
     begin("Partial I/O write merged into the M owner's data", inclusive);
     hyl_ref_io_watch();
     modified_at(3, line, 0x700, 0x702);
     fill(words, 0x7aa);
-    hyl_ref_io_write(line, words, 0xff00ff, next());
+    hyl_ref_io_write(line, words, 0xff00ff, 1, next());
     io_commit(line, IO_WRITE_PART, &answer, 0x00, 0);
     io_data(2, line, RS, 2, 0x702, 0xff00ff, 0x7aa);
     expect_clean();
@@ -987,7 +1013,7 @@ static void io_data_rows(int inclusive)
     hyl_ref_io_watch();
     modified_at(3, line, 0x700, 0x702);
     fill(words, 0x7aa);
-    hyl_ref_io_write(line, words, 0xff00ff, next());
+    hyl_ref_io_write(line, words, 0xff00ff, 1, next());
     io_commit(line, IO_WRITE_PART, &answer, 0x00, 0);
     io_data(2, line, RS, 2, 0x700, 0xff00ff, 0x7aa);
     expect_fault("load by 2");
@@ -995,18 +1021,57 @@ static void io_data_rows(int inclusive)
     begin("Two I/O writes of one line take effect in order", inclusive);
     hyl_ref_io_watch();
     fill(words, 0x7b0);
-    hyl_ref_io_write(line, words, ~0ULL, next());
+    hyl_ref_io_write(line, words, ~0ULL, 1, next());
     fill(words, 0x7b1);
-    hyl_ref_io_write(line, words, 0xf0, next());
+    hyl_ref_io_write(line, words, 0xf0, 1, next());
     io_commit(line, IO_WRITE_FULL, NULL, 0x00, 0);
     io_commit(line, IO_WRITE_PART, NULL, 0x00, 0);
     io_data(1, line, RS, 2, 0x7b0, 0xf0, 0x7b1);
     expect_clean();
 
+    begin("Cancelled partial I/O write leaves the owner's data", inclusive);
+    hyl_ref_io_watch();
+    modified_at(3, line, 0x700, 0x702);
+    fill(words, 0x7aa);
+    hyl_ref_io_write(line, words, 0xff00ff, 5, next());
+    io_cancel(line, IO_WRITE_PART, &answer);
+    cancelled = hyl_ref_io_write_done(5, next());
+    io_data(2, line, RS, 2, 0x702, 0, 0x7aa);
+    report(cancelled == 1 && hyl_ref_error_count() == errors_at_start,
+           "cancelled write not counted, or applied");
+
+    begin("Cancelled I/O write applied to the line", inclusive);
+    hyl_ref_io_watch();
+    modified_at(3, line, 0x700, 0x702);
+    fill(words, 0x7aa);
+    hyl_ref_io_write(line, words, 0xff00ff, 5, next());
+    io_cancel(line, IO_WRITE_PART, &answer);
+    io_data(2, line, RS, 2, 0x702, 0xff00ff, 0x7aa);
+    expect_fault("load by 2");
+
+    begin("B of a burst with two committed line writes", inclusive);
+    hyl_ref_io_watch();
+    fill(words, 0x7d0);
+    hyl_ref_io_write(line, words, ~0ULL, 6, next());
+    hyl_ref_io_write(pick_line(3, 0), words, 0xf, 6, next());
+    io_commit(line, IO_WRITE_FULL, NULL, 0x00, 0);
+    io_commit(pick_line(3, 0), IO_WRITE_PART, NULL, 0x00, 0);
+    report(hyl_ref_io_write_done(6, next()) == 0 && hyl_ref_error_count() == errors_at_start,
+           "B of a committed burst");
+
+    begin("B before the commit of every line write", inclusive);
+    hyl_ref_io_watch();
+    fill(words, 0x7d0);
+    hyl_ref_io_write(line, words, ~0ULL, 7, next());
+    hyl_ref_io_write(pick_line(3, 0), words, 0xf, 7, next());
+    io_commit(line, IO_WRITE_FULL, NULL, 0x00, 0);
+    hyl_ref_io_write_done(7, next());
+    expect_fault("every line write committed");
+
     begin("IoWriteFull for a write with a partial strobe", inclusive);
     hyl_ref_io_watch();
     fill(words, 0x7c0);
-    hyl_ref_io_write(line, words, 0x7fffffffffffffffLL, next());
+    hyl_ref_io_write(line, words, 0x7fffffffffffffffLL, 1, next());
     io_commit(line, IO_WRITE_FULL, NULL, 0x00, 0);
     expect_fault("type");
 
@@ -1050,7 +1115,7 @@ static void io_data_rows(int inclusive)
     begin("I/O write never committed", inclusive);
     hyl_ref_io_watch();
     fill(words, 0x910);
-    hyl_ref_io_write(line, words, 0x1, next());
+    hyl_ref_io_write(line, words, 0x1, 1, next());
     hyl_ref_final();
     expect_fault("end of test I/O write");
 }

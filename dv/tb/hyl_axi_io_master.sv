@@ -72,6 +72,7 @@ module hyl_axi_io_master (
   int     full_line_pct = 0;
   int     max_len = 15;
   bit     errors_allowed = 1'b0;
+  bit     keep_in_reset = 1'b0;
   longint max_age = 0;
   longint hot[$];
 
@@ -131,6 +132,7 @@ module hyl_axi_io_master (
   longint     line_reads;
   longint     slverr_reads;
   longint     slverr_writes;
+  longint     cancelled_writes;
   longint     b_count;
   longint     r_beats;
   longint     longest_write;
@@ -275,9 +277,7 @@ module hyl_axi_io_master (
         line_writes++;
         if (ops[k].strobe == -1) full_line_writes++;
         io_trace(ops[k].line, $sformatf("write ID %0h strobe %016h", b.id, ops[k].strobe));
-        // A write that must fail is cancelled, so it changes no byte
-        ref_check(hyl_ref_io_write(ops[k].line, ops[k].bytes, b.expect_error ? 0 : ops[k].strobe,
-                                   cycle));
+        ref_check(hyl_ref_io_write(ops[k].line, ops[k].bytes, ops[k].strobe, b.serial, cycle));
       end
       writes_open.push_back(entry);
       aw_queue.push_back(b);
@@ -435,6 +435,7 @@ module hyl_axi_io_master (
 
   function automatic void take_b();
     int index;
+    int cancelled;
     index = -1;
     b_count++;
     foreach (writes_open[k]) begin
@@ -451,16 +452,25 @@ module hyl_axi_io_master (
       if (m_bresp != RESP_SLVERR)
         fail($sformatf("refused write of ID %0h at %0h answered %0d", m_bid,
                        writes_open[index].burst.addr, m_bresp));
-    end else if (writes_open[index].burst.expect_error) begin
-      if (m_bresp != RESP_SLVERR)
-        fail($sformatf("write of ID %0h at %0h that must fail answered %0d", m_bid,
-                       writes_open[index].burst.addr, m_bresp));
-      slverr_writes++;
-    end else if (m_bresp != RESP_OKAY) begin
-      slverr_writes++;
-      if (!errors_allowed)
-        fail($sformatf("write of ID %0h at %0h len %0d answered %0d", m_bid,
-                       writes_open[index].burst.addr, writes_open[index].burst.len, m_bresp));
+    end else begin
+      // The model knows which line writes of the burst were cancelled
+      cancelled = hyl_ref_io_write_done(writes_open[index].burst.serial, cycle);
+      if (cancelled < 0) ref_check(1);
+      if (m_bresp != RESP_OKAY) slverr_writes++;
+      if (cancelled > 0) cancelled_writes++;
+      if (cancelled > 0 && m_bresp != RESP_SLVERR)
+        fail($sformatf("write of ID %0h at %0h with %0d cancelled lines answered %0d", m_bid,
+                       writes_open[index].burst.addr, cancelled, m_bresp));
+      if (cancelled == 0 && m_bresp != RESP_OKAY)
+        fail($sformatf("write of ID %0h at %0h len %0d with every line committed answered %0d",
+                       m_bid, writes_open[index].burst.addr, writes_open[index].burst.len,
+                       m_bresp));
+      if (writes_open[index].burst.expect_error && cancelled == 0)
+        fail($sformatf("write of ID %0h at %0h that must fail was committed", m_bid,
+                       writes_open[index].burst.addr));
+      if (cancelled > 0 && !writes_open[index].burst.expect_error && !errors_allowed)
+        fail($sformatf("write of ID %0h at %0h cancelled without an injected error", m_bid,
+                       writes_open[index].burst.addr));
     end
     if (cycle - writes_open[index].created > longest_write)
       longest_write = cycle - writes_open[index].created;
@@ -590,7 +600,15 @@ module hyl_axi_io_master (
     end
 
     if (rst) begin
-      reset_model();
+      // Bursts queued during reset wait for its end when keep_in_reset is set
+      if (keep_in_reset) begin
+        aw_busy = 1'b0;
+        ar_busy = 1'b0;
+        w_busy  = 1'b0;
+        w_beat  = 0;
+      end else begin
+        reset_model();
+      end
       m_awvalid <= 1'b0;
       m_wvalid  <= 1'b0;
       m_arvalid <= 1'b0;
@@ -718,9 +736,9 @@ module hyl_axi_io_master (
   function automatic void print_stats();
     $display("I/O: write bursts %0d read bursts %0d refused %0d locked %0d wrap %0d narrow %0d",
              write_bursts, read_bursts, refused_bursts, locked_bursts, wrap_bursts, narrow_bursts);
-    $display("I/O: line writes %0d (full %0d) line reads %0d, B %0d R beats %0d, SLVERR writes %0d reads %0d, longest write %0d read %0d cycles",
+    $display("I/O: line writes %0d (full %0d) line reads %0d, B %0d R beats %0d, SLVERR writes %0d (cancelled %0d) reads %0d, longest write %0d read %0d cycles",
              line_writes, full_line_writes, line_reads, b_count, r_beats, slverr_writes,
-             slverr_reads, longest_write, longest_read);
+             cancelled_writes, slverr_reads, longest_write, longest_read);
   endfunction
 
   // Master side of the AXI4 handshakes

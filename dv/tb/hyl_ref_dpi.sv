@@ -109,6 +109,12 @@ package hyl_ref_dpi;
     input longint line,
     input bit [511:0] data,
     input longint strobe,
+    input longint tag,
+    input longint cycle
+  );
+
+  import "DPI-C" function int hyl_ref_io_write_done(
+    input longint tag,
     input longint cycle
   );
 
