@@ -1,4 +1,5 @@
 +define+HYL_SRAM_MODELS
++incdir+dv/tb
 -f rtl/hyl_llc_sim.f
 dv/model/hyl_ref.c
 dv/model/test_ref.c

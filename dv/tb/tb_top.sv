@@ -2566,6 +2566,8 @@ module tb_top #(
     final_sweep();
   endtask
 
+  `include "tb_tests_io.svh"
+
   // Test selection
 
   initial begin
@@ -2630,6 +2632,13 @@ module tb_top #(
       "t_io_write_partial": t_io_write_partial();
       "t_io_order":         t_io_order();
       "t_io_mixed":         t_io_mixed();
+      "t_random_io":        t_random_io();
+      "t_io_reset_mid":     t_io_reset_mid();
+      "t_io_snponce_owner": t_io_snponce_owner();
+      "t_io_ways_deadlock": t_io_ways_deadlock();
+      "t_io_partial_read_fail": t_io_partial_read_fail();
+      "t_io_partial_owner_m": t_io_partial_owner_m();
+      "t_io_bandwidth":     t_io_bandwidth();
       "t_backinv_upgrade":  t_backinv_upgrade();
       "t_model_wb_buffer_dirty_flag":       t_model_wb_buffer_dirty_flag();
       "t_model_snponce_owner_presence":     t_model_snponce_owner_presence();
