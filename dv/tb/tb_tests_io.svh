@@ -138,11 +138,12 @@
         end
         @(posedge clk);
       end
-      $display("round %0d: first AR accepted %0d cycles and first AW %0d cycles after reset, initialization ended at %0d",
-               round, accepted_ar - valid_cycle, accepted_aw - valid_cycle,
-               init_cycle - valid_cycle);
-      if (accepted_ar - valid_cycle < INIT_CYCLES || accepted_aw - valid_cycle < INIT_CYCLES)
-        tb_error($sformatf("round %0d: a burst was accepted inside initialization", round));
+      $display("round %0d: first AR accepted %0d cycles and first AW %0d cycles after reset, first core credit at %0d",
+               round, accepted_ar - reset_release, accepted_aw - reset_release,
+               init_cycle - reset_release);
+      if (accepted_ar - reset_release < INIT_CYCLES || accepted_aw - reset_release < INIT_CYCLES)
+        tb_error($sformatf("round %0d: a burst was accepted inside the %0d-cycle initialization",
+                           round, INIT_CYCLES));
       wait_init();
       io_drain();
 
