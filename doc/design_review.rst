@@ -36,10 +36,10 @@ listed in the models document.
      - The SnpOnce response says "unchanged" and never changes presence, also
        when it comes from a writeback buffer.
      - Message model (``OLD_SNPONCE_CHANGES_PRESENCE``,
-       ``OLD_SNPONCE_BUFFER_ANSWERS_I``). ``t_io_read``,
-       ``t_model_snponce_owner_presence`` and
-       ``t_model_snponce_writeback_buffer`` fail, because the slices do not
-       serve I/O requests yet (known issue).
+       ``OLD_SNPONCE_BUFFER_ANSWERS_I``), ``t_io_snponce_owner``,
+       ``t_model_snponce_owner_presence``,
+       ``t_model_snponce_writeback_buffer``, ``t_io_read``. The tests fail
+       while the slices do not serve I/O requests (known issue).
    * - 3
      - Both I/O ways are taken by younger acquired writes of one ID that wait
        to commit behind an older write, which waits for an I/O way (or behind
@@ -47,9 +47,11 @@ listed in the models document.
      - deadlock
      - Writes with one ID are acquired one at a time, and each commits as soon
        as its IoReady arrives. A zero I/O mask is refused.
-     - Pipeline model (``OLD_IO_COMMIT_IN_ORDER``). ``t_io_order``,
-       ``t_io_mixed`` and ``t_model_io_commit_order`` fail, because the slices
-       do not serve I/O requests yet (known issue).
+     - Pipeline model (``OLD_IO_COMMIT_IN_ORDER``), ``t_io_ways_deadlock``
+       (I/O mask at two ways, one ID and eight IDs, core misses in the set),
+       ``t_model_io_commit_order``, ``t_io_order``, ``t_io_mixed``,
+       ``t_random_io``. The tests fail while the slices do not serve I/O
+       requests (known issue).
    * - 4
      - Non-inclusive build, one-way class mask. A miss holds the only way for
        its fill and back-invalidates a filter victim held M, whose dirty data
@@ -146,8 +148,9 @@ listed in the models document.
      - The current line carries ``err``. The bridge sends IoCancel and answers
        SLVERR, and the slice writes nothing and retires the entry on IoCancel.
      - Message model (``OLD_IOREADY_WITHOUT_ERROR``), the I/O bridge's unit
-       test. ``t_model_io_partial_read_error`` fails, because the slices do
-       not serve I/O requests yet (known issue).
+       test, ``t_io_partial_read_fail``, ``t_model_io_partial_read_error``.
+       The tests fail while the slices do not serve I/O requests (known
+       issue).
    * - 16
      - One-way class mask. A woken entry loses the freed way to a new request
        again and again, so it never retires.
