@@ -72,6 +72,13 @@ def collect(root):
             "seed": seed,
             "plusargs": " ".join([f"+test={name}", f"+seed={seed}"] + words[3:]),
         })
+    # A test listed with several seeds in one build is named by its seed too
+    counts = {}
+    for test in tests:
+        counts[test["name"]] = counts.get(test["name"], 0) + 1
+    for test in tests:
+        if counts[test["name"]] > 1:
+            test["name"] += f"/{test['seed']}"
     return tests, problems
 
 
