@@ -38,8 +38,7 @@ listed in the models document.
      - Message model (``OLD_SNPONCE_CHANGES_PRESENCE``,
        ``OLD_SNPONCE_BUFFER_ANSWERS_I``), ``t_io_snponce_owner``,
        ``t_model_snponce_owner_presence``,
-       ``t_model_snponce_writeback_buffer``, ``t_io_read``. The tests fail
-       while the slices do not serve I/O requests (known issue).
+       ``t_model_snponce_writeback_buffer``, ``t_io_read``
    * - 3
      - Both I/O ways are taken by younger acquired writes of one ID that wait
        to commit behind an older write, which waits for an I/O way (or behind
@@ -50,8 +49,7 @@ listed in the models document.
      - Pipeline model (``OLD_IO_COMMIT_IN_ORDER``), ``t_io_ways_deadlock``
        (I/O mask at two ways, one ID and eight IDs, core misses in the set),
        ``t_model_io_commit_order``, ``t_io_order``, ``t_io_mixed``,
-       ``t_random_io``. The tests fail while the slices do not serve I/O
-       requests (known issue).
+       ``t_random_io``
    * - 4
      - Non-inclusive build, one-way class mask. A miss holds the only way for
        its fill and back-invalidates a filter victim held M, whose dirty data
@@ -148,9 +146,7 @@ listed in the models document.
      - The current line carries ``err``. The bridge sends IoCancel and answers
        SLVERR, and the slice writes nothing and retires the entry on IoCancel.
      - Message model (``OLD_IOREADY_WITHOUT_ERROR``), the I/O bridge's unit
-       test, ``t_io_partial_read_fail``, ``t_model_io_partial_read_error``.
-       The tests fail while the slices do not serve I/O requests (known
-       issue).
+       test, ``t_io_partial_read_fail``, ``t_model_io_partial_read_error``
    * - 16
      - One-way class mask. A woken entry loses the freed way to a new request
        again and again, so it never retires.
