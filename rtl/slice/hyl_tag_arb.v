@@ -37,7 +37,9 @@ module hyl_tag_arb #(
 
   localparam RES_W = 8;
 
-  // Data bank reservations: bit k is the bank busy k cycles from now
+  // Data bank reservations: bit k is the bank busy k cycles from now. The
+  // registers lag a cycle and leave out the pass granted last cycle, which is
+  // held beside them and merged on use, to keep the grant off their inputs.
   reg [RES_W-1:0] bank_res_reg[0:3];
   reg [RES_W-1:0] bank_res_next[0:3];
   reg [RES_W-1:0] write_res_reg;
@@ -54,6 +56,31 @@ module hyl_tag_arb #(
   integer req;
   integer bank;
 
+  // Last cycle's grant
+  reg last_read_reg;
+  reg last_write_reg;
+  reg [1:0] last_bank_reg;
+
+  // Reservations as of now
+  reg [RES_W-1:0] bank_res_now[0:3];
+  wire [RES_W-1:0] write_res_now = write_res_reg |
+      (last_write_reg ? (WRITE_CMD >> 1) : {RES_W{1'b0}});
+  wire [RES_W-1:0] read_res_now = read_res_reg |
+      (last_read_reg ? (READ_CMD >> 1) : {RES_W{1'b0}});
+  always @(*) begin
+    for (bank = 0; bank < 4; bank = bank + 1) begin
+      bank_res_now[bank] = bank_res_reg[bank];
+      if (last_bank_reg == bank[1:0]) begin
+        if (last_read_reg) begin
+          bank_res_now[bank] = bank_res_now[bank] | (READ_BUSY >> 1);
+        end
+        if (last_write_reg) begin
+          bank_res_now[bank] = bank_res_now[bank] | (WRITE_BUSY >> 1);
+        end
+      end
+    end
+  end
+
   genvar r;
   genvar f;
   generate
@@ -68,12 +95,12 @@ module hyl_tag_arb #(
       wire tag_bank_busy = decide_valid && (decide_bank == req_bank);
       // Commands of one kind also keep a cycle apart, because each moves its
       // two beats through one buffer port in consecutive cycles
-      wire command_busy = ((use_kind == `HYL_DUSE_READ) && read_res_reg[2]) ||
-          ((use_kind == `HYL_DUSE_WRITE) && write_res_reg[3]);
+      wire command_busy = ((use_kind == `HYL_DUSE_READ) && read_res_now[2]) ||
+          ((use_kind == `HYL_DUSE_WRITE) && write_res_now[3]);
       wire data_bank_busy = ((use_kind == `HYL_DUSE_READ) &&
-          ((bank_res_reg[req_bank] & READ_BUSY) != {RES_W{1'b0}})) ||
+          ((bank_res_now[req_bank] & READ_BUSY) != {RES_W{1'b0}})) ||
           ((use_kind == `HYL_DUSE_WRITE) &&
-          ((bank_res_reg[req_bank] & WRITE_BUSY) != {RES_W{1'b0}}));
+          ((bank_res_now[req_bank] & WRITE_BUSY) != {RES_W{1'b0}}));
       assign eligible[r] = enable && req_want[r] && !(|set_match) && !tag_bank_busy &&
           !data_bank_busy && !command_busy;
     end
@@ -156,7 +183,8 @@ module hyl_tag_arb #(
     end
   end
 
-  // Granted pass's bank and data use
+  // Granted pass's bank and data use. The grant is one-hot, so an OR of the
+  // granted fields replaces a priority chain.
   reg [1:0] grant_bank;
   reg [`HYL_DUSE_W-1:0] grant_use;
   always @(*) begin
@@ -164,34 +192,18 @@ module hyl_tag_arb #(
     grant_use  = `HYL_DUSE_NONE;
     for (req = 0; req < NUM_REQ; req = req + 1) begin
       if (grant[req]) begin
-        grant_bank = req_set[req*SET_W+:2];
-        grant_use  = req_duse[req*`HYL_DUSE_W+:`HYL_DUSE_W];
+        grant_bank = grant_bank | req_set[req*SET_W+:2];
+        grant_use  = grant_use | req_duse[req*`HYL_DUSE_W+:`HYL_DUSE_W];
       end
     end
   end
 
   always @(*) begin
     for (bank = 0; bank < 4; bank = bank + 1) begin
-      bank_res_next[bank] = bank_res_reg[bank];
-      if (grant_valid && (grant_bank == bank[1:0])) begin
-        if (grant_use == `HYL_DUSE_READ) begin
-          bank_res_next[bank] = bank_res_next[bank] | READ_BUSY;
-        end else if (grant_use == `HYL_DUSE_WRITE) begin
-          bank_res_next[bank] = bank_res_next[bank] | WRITE_BUSY;
-        end
-      end
-      bank_res_next[bank] = bank_res_next[bank] >> 1;
+      bank_res_next[bank] = bank_res_now[bank] >> 1;
     end
-    write_res_next = write_res_reg;
-    if (grant_valid && (grant_use == `HYL_DUSE_WRITE)) begin
-      write_res_next = write_res_next | WRITE_CMD;
-    end
-    write_res_next = write_res_next >> 1;
-    read_res_next  = read_res_reg;
-    if (grant_valid && (grant_use == `HYL_DUSE_READ)) begin
-      read_res_next = read_res_next | READ_CMD;
-    end
-    read_res_next = read_res_next >> 1;
+    write_res_next = write_res_now >> 1;
+    read_res_next  = read_res_now >> 1;
   end
 
   always @(posedge clk) begin
@@ -199,17 +211,23 @@ module hyl_tag_arb #(
       for (bank = 0; bank < 4; bank = bank + 1) begin
         bank_res_reg[bank] <= {RES_W{1'b0}};
       end
-      write_res_reg <= {RES_W{1'b0}};
-      read_res_reg  <= {RES_W{1'b0}};
+      write_res_reg  <= {RES_W{1'b0}};
+      read_res_reg   <= {RES_W{1'b0}};
+      last_read_reg  <= 1'b0;
+      last_write_reg <= 1'b0;
+      last_bank_reg  <= 2'd0;
     end else begin
       for (bank = 0; bank < 4; bank = bank + 1) begin
         bank_res_reg[bank] <= bank_res_next[bank];
       end
-      write_res_reg <= write_res_next;
-      read_res_reg  <= read_res_next;
+      write_res_reg  <= write_res_next;
+      read_res_reg   <= read_res_next;
+      last_read_reg  <= grant_valid && (grant_use == `HYL_DUSE_READ);
+      last_write_reg <= grant_valid && (grant_use == `HYL_DUSE_WRITE);
+      last_bank_reg  <= grant_bank;
     end
   end
 
-  assign write_in_3 = write_res_reg[3];
+  assign write_in_3 = write_res_now[3];
 
 endmodule
