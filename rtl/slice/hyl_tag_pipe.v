@@ -1053,20 +1053,32 @@ module hyl_tag_pipe #(
       wire w_repl_here = w_side && w_repl_write_reg && (w_bank == b);
       wire [`HYL_WAYS-1:0] w_way_bit = {{(`HYL_WAYS - 1) {1'b0}}, 1'b1} << w_llc_way_reg;
 
-      assign tag_ce[b*`HYL_WAYS+:`HYL_WAYS] = initializing ? {`HYL_WAYS{1'b1}} :
+      // Each bank keeps its own copy of the walk flag. With one shared flag,
+      // synthesis merges the four banks' write data gates, and each gate then
+      // drives the pins of all 64 tag macros.
+      reg init_here_reg;
+      always @(posedge clk) begin
+        if (rst) begin
+          init_here_reg <= 1'b1;
+        end else begin
+          init_here_reg <= initializing && !(&init_count_reg[ROW_W-1:0]);
+        end
+      end
+
+      assign tag_ce[b*`HYL_WAYS+:`HYL_WAYS] = init_here_reg ? {`HYL_WAYS{1'b1}} :
           s1_here ? {`HYL_WAYS{1'b1}} : (w_write_here || w_reread_here) ? w_way_bit :
           {`HYL_WAYS{1'b0}};
-      assign tag_we[b] = initializing || (!s1_here && w_write_here);
-      assign tag_addr[b*ROW_W+:ROW_W] = initializing ? init_count_reg[ROW_W-1:0] :
+      assign tag_we[b] = init_here_reg || (!s1_here && w_write_here);
+      assign tag_addr[b*ROW_W+:ROW_W] = init_here_reg ? init_count_reg[ROW_W-1:0] :
           s1_here ? s1_line_reg[SET_W-1:2] : w_line_reg[SET_W-1:2];
-      assign tag_wdata[b*TAG_ENTRY_W+:TAG_ENTRY_W] = initializing ? {TAG_ENTRY_W{1'b0}} :
+      assign tag_wdata[b*TAG_ENTRY_W+:TAG_ENTRY_W] = init_here_reg ? {TAG_ENTRY_W{1'b0}} :
           w_tag_word_reg;
 
-      assign repl_ce[b] = initializing || s1_here || w_repl_here;
-      assign repl_we[b] = initializing || (!s1_here && w_repl_here);
-      assign repl_addr[b*ROW_W+:ROW_W] = initializing ? init_count_reg[ROW_W-1:0] :
+      assign repl_ce[b] = init_here_reg || s1_here || w_repl_here;
+      assign repl_we[b] = init_here_reg || (!s1_here && w_repl_here);
+      assign repl_addr[b*ROW_W+:ROW_W] = init_here_reg ? init_count_reg[ROW_W-1:0] :
           s1_here ? s1_line_reg[SET_W-1:2] : w_line_reg[SET_W-1:2];
-      assign repl_wdata[b*ROW_BITS+:ROW_BITS] = initializing ? {ROW_BITS{1'b0}} : w_rrpv_reg;
+      assign repl_wdata[b*ROW_BITS+:ROW_BITS] = init_here_reg ? {ROW_BITS{1'b0}} : w_rrpv_reg;
     end
   endgenerate
 
