@@ -45,7 +45,7 @@ export SIM_BUILD SIM_RUN SIM_RANDOM_INIT
 # slang waivers are the lines "// slang -Wno-NAME: reason" of the waiver file
 SLANG_WAIVERS = $(shell sed -n 's|^// slang \(-Wno-[a-z0-9-]*\):.*|\1|p' $(WAIVERS) 2>/dev/null)
 
-.PHONY: all lint test elab model synth pnr mutants coverage formal clean
+.PHONY: all lint test regress elab model synth pnr mutants coverage formal clean
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix synth-,$(BUILDS))
 
 all: lint test elab
@@ -80,6 +80,25 @@ test: $(BUILD_DIR)/test_ref
 $(BUILD_DIR)/test_ref: dv/model/hyl_ref.c dv/model/hyl_ref.h dv/model/test_ref.c
 	mkdir -p $(@D)
 	cc -std=c99 -O2 -Wall -DHYL_REF_UNIT_TEST -Idv/model -o $@ dv/model/hyl_ref.c dv/model/test_ref.c
+
+# Random regression, outside CI: every random test on many seeds in both builds.
+# A test the testbench does not know fails like any other.
+REGRESS_TESTS ?= t_random_private t_random_shared t_random_io
+REGRESS_SEEDS ?= 50
+REGRESS_FIRST_SEED ?= 1001
+REGRESS_CYCLES ?= 100000
+REGRESS_JOBS ?= 2
+REGRESS_TIMEOUT ?= 3600
+REGRESS_LIST := $(BUILD_DIR)/regress/regress.list
+
+regress:
+	mkdir -p $(BUILD_DIR)/regress
+	for test in $(REGRESS_TESTS); do for build in $(BUILDS); do \
+		for seed in $$(seq $(REGRESS_FIRST_SEED) $$(( $(REGRESS_FIRST_SEED) + $(REGRESS_SEEDS) - 1 ))); do \
+			echo "$$test $$build $$seed +traffic_cycles=$(REGRESS_CYCLES)"; \
+		done; done; done > $(REGRESS_LIST)
+	python3 dv/run_tests.py --list $(REGRESS_LIST) --build-dir $(BUILD_DIR)/regress \
+		--jobs $(REGRESS_JOBS) --timeout $(REGRESS_TIMEOUT)
 
 model:
 	$(MAKE) -C model BUILD_DIR=$(abspath $(BUILD_DIR))/model

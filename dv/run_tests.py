@@ -41,9 +41,12 @@ def known_issues(readme):
     return names
 
 
-def collect(root):
+def collect(root, listing=None):
+    # A list other than the suite's, such as the regression's, brings no unit tests
     tests, problems = [], []
-    for unit in sorted((root / "dv/unit").glob("*/")):
+    units = sorted((root / "dv/unit").glob("*/")) if listing is None else []
+    listing = listing or root / "dv/tests/tests.list"
+    for unit in units:
         tests.append({
             "name": f"tb_{unit.name}",
             "filelist": f"dv/unit/{unit.name}/{unit.name}.f",
@@ -52,16 +55,15 @@ def collect(root):
             "seed": "1",
             "plusargs": "+seed=1",
         })
-    listing = root / "dv/tests/tests.list"
     if not listing.exists():
-        problems.append("dv/tests/tests.list is missing")
-        return tests, problems
+        problems.append(f"{listing} is missing")
+        return name_by_seed(tests), problems
     for number, line in enumerate(listing.read_text().splitlines(), 1):
         words = line.split("#", 1)[0].split()
         if not words:
             continue
         if len(words) < 3 or words[1] not in BUILDS or not words[2].isdigit():
-            problems.append(f"tests.list line {number} not understood: {line.strip()}")
+            problems.append(f"{listing.name} line {number} not understood: {line.strip()}")
             continue
         name, build, seed = words[:3]
         tests.append({
@@ -72,7 +74,17 @@ def collect(root):
             "seed": seed,
             "plusargs": " ".join([f"+test={name}", f"+seed={seed}"] + words[3:]),
         })
-    return tests, problems
+    return name_by_seed(tests), problems
+
+
+def name_by_seed(tests):
+    # A test run on several seeds in one build is told apart by its seed
+    names = [test["name"] for test in tests]
+    for test in tests:
+        test["id"] = test["name"]
+        if names.count(test["name"]) > 1:
+            test["id"] = f"{test['name']}/{test['seed']}"
+    return tests
 
 
 def command(kind, test, objdir):
@@ -135,7 +147,7 @@ def build(key, test, root, logdir, timeout):
 
 
 def run(test, key, root, logdir, timeout):
-    log = logdir / (test["name"].replace("/", "_") + ".log")
+    log = logdir / (test.get("id", test["name"]).replace("/", "_") + ".log")
     log.unlink(missing_ok=True)
     start = time.monotonic()
     status = shell(command("SIM_RUN", test, logdir / "obj" / key), root, log, timeout)
@@ -153,14 +165,16 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--timeout", type=int, default=600, help="seconds per build or run")
     parser.add_argument("--only", action="append", help="run only these tests")
+    parser.add_argument("--list", type=Path, help="run this list instead of dv/tests/tests.list")
     args = parser.parse_args()
     root = args.root.resolve()
     logdir = args.build_dir.resolve()
     (logdir / "obj").mkdir(parents=True, exist_ok=True)
 
-    tests, problems = collect(root)
+    tests, problems = collect(root, args.list.resolve() if args.list else None)
     if args.only:
-        tests = [t for t in tests if t["name"] in args.only or t["name"].split("/")[0] in args.only]
+        tests = [t for t in tests if t["id"] in args.only or t["name"] in args.only
+                 or t["name"].split("/")[0] in args.only]
         problems = []
     known = known_issues(root / "README.md")
 
@@ -175,18 +189,18 @@ def main():
         built = dict(zip(keys, pool.map(
             lambda k: build(k, keys[k], root, logdir, args.timeout), keys)))
         runnable = [t for t in tests if built[t["key"]]]
-        results = dict(zip((t["name"] for t in runnable), pool.map(
+        results = dict(zip((t["id"] for t in runnable), pool.map(
             lambda t: run(t, t["key"], root, logdir, args.timeout), runnable)))
 
     passed = failed = 0
     known_failures, known_passes, measures = [], [], []
     for test in tests:
-        name = test["name"]
+        name = test["id"]
         if name in results:
             outcome, seconds, log = results[name]
         else:
             outcome, seconds, log = "build", 0.0, logdir / f"build_{test['key']}.log"
-        is_known = name in known or name.split("/")[0] in known
+        is_known = bool({name, test["name"], name.split("/")[0]} & known)
         if log.exists():
             measures += [f"{name:32} {line.partition(' ')[2]}" for line in
                          log.read_text(errors="replace").splitlines() if line.startswith("MEASURE ")]
