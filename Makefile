@@ -77,9 +77,11 @@ test: $(BUILD_DIR)/test_ref
 	python3 dv/run_tests.py --build-dir $(BUILD_DIR)/test --jobs $(JOBS) \
 		--timeout $(TEST_TIMEOUT)
 
-$(BUILD_DIR)/test_ref: dv/model/hyl_ref.c dv/model/hyl_ref.h dv/model/test_ref.c
+REF_SOURCES := dv/model/hyl_ref.c dv/model/hyl_ref_maint.c
+
+$(BUILD_DIR)/test_ref: $(REF_SOURCES) dv/model/hyl_ref.h dv/model/test_ref.c
 	mkdir -p $(@D)
-	cc -std=c99 -O2 -Wall -DHYL_REF_UNIT_TEST -Idv/model -o $@ dv/model/hyl_ref.c dv/model/test_ref.c
+	cc -std=c99 -O2 -Wall -DHYL_REF_UNIT_TEST -Idv/model -o $@ $(REF_SOURCES) dv/model/test_ref.c
 
 # Random regression, outside CI: every random test on many seeds in both builds.
 # A test the testbench does not know fails like any other.

@@ -62,9 +62,9 @@
 
 /* The LLC copy is tracked as the set of states it may be in, because an LLC
    eviction of a line that no core holds is not visible to the model. */
-#define LLC_ABSENT 1
-#define LLC_CLEAN 2
-#define LLC_DIRTY 4
+#define LLC_ABSENT HYL_LLC_ABSENT
+#define LLC_CLEAN HYL_LLC_CLEAN
+#define LLC_DIRTY HYL_LLC_DIRTY
 #define LLC_ANY 7
 
 struct line_state {
@@ -919,6 +919,11 @@ static void predict(const struct commit_event *event, const struct line_state *s
         if (view->dirty_mask & before)
             out->llc |= llc_write_dirty(out->llc) & ~LLC_ABSENT;
         break;
+    case TXN_MAINT_CLEAN:
+    case TXN_MAINT_FLUSH:
+        hyl_ref_maint_predict(event->txn == TXN_MAINT_FLUSH, before, state->excl, state->llc,
+                              out->snoop_op, &out->presence, &out->excl, &out->llc);
+        break;
     case TXN_IO_WRITE_PART:
     case TXN_IO_WRITE_FULL:
         for (core = 0; core < NUM_CORES; core++)
@@ -1513,6 +1518,30 @@ int hyl_ref_load_check(int core, long long line, const svBitVecVal *data, long l
             state->golden[index] = seen[index];
             state->known[index] = 1;
         }
+    }
+    return 0;
+}
+
+/* Known golden bytes of a line against what a memory or port shows, learning nothing */
+int hyl_ref_golden_check(long long line, const unsigned char seen[], const char *where,
+                         long long cycle)
+{
+    struct line_state *state;
+    int index;
+
+    if (not_ready(cycle))
+        return 1;
+    if (bad_line(line) || !seen)
+        return ref_error(cycle, "line in range", text("0x%llx", line), "%s check", where);
+    state = line_get(line);
+    for (index = 0; index < LINE_BYTES; index++) {
+        int word = index / 8;
+        if (!state->known[index] || state->golden[index] == seen[index])
+            continue;
+        return ref_error(cycle, text("0x%016llx", word_of(state->golden, word)),
+                         text("0x%016llx", word_of(seen, word)),
+                         "%s line 0x%llx bytes %d-%d (last store by %d at cycle %lld)", where,
+                         line, 8 * word, 8 * word + 7, state->golden_core, state->golden_cycle);
     }
     return 0;
 }

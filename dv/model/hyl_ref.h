@@ -52,6 +52,20 @@ int hyl_ref_io_read_check(long long line, const svBitVecVal *data, long long lan
 /* End of test */
 int hyl_ref_final(void);
 
+/* Maintenance (hyl_ref_maint.c). The LLC copy is a set of the states it may
+   be in, and snoop opcodes are those of the snoop flit. */
+#define HYL_LLC_ABSENT 1
+#define HYL_LLC_CLEAN 2
+#define HYL_LLC_DIRTY 4
+#define HYL_SNP_NONE (-1)
+#define HYL_SNP_INV 2
+#define HYL_SNP_ONCE 3
+void hyl_ref_maint_predict(int flush, int presence, int excl, int llc, int snoop_op[],
+                           int *presence_after, int *excl_after, int *llc_after);
+int hyl_ref_memory_check(long long line, const svBitVecVal *data, long long cycle);
+int hyl_ref_golden_check(long long line, const unsigned char seen[], const char *where,
+                         long long cycle);
+
 /* Unit-test helpers, not imported by the testbench */
 int hyl_ref_error_count(void);
 void hyl_ref_set_log(FILE *log);

@@ -122,4 +122,11 @@ package hyl_ref_dpi;
   // End of test
   import "DPI-C" function int hyl_ref_final();
 
+  // Maintenance: memory contents of a line against its golden value
+  import "DPI-C" function int hyl_ref_memory_check(
+    input longint line,
+    input bit [511:0] data,
+    input longint cycle
+  );
+
 endpackage

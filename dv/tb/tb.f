@@ -1,6 +1,8 @@
 +define+HYL_SRAM_MODELS
 -f rtl/hyl_llc_sim.f
++incdir+dv/tb
 dv/model/hyl_ref.c
+dv/model/hyl_ref_maint.c
 dv/model/test_ref.c
 dv/tb/hyl_ref_dpi.sv
 dv/tb/hyl_commit_mon.sv
