@@ -2566,6 +2566,8 @@ module tb_top #(
     final_sweep();
   endtask
 
+  `include "tb_tests_wb.svh"
+
   // Test selection
 
   initial begin
@@ -2648,6 +2650,7 @@ module tb_top #(
       "t_random_init":      t_random_init();
       "t_stale_own_bit":    t_stale_own_bit();
       "t_compack_class":    t_compack_class();
+      "t_wb_buffer_release": t_wb_buffer_release();
       default:              $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();
