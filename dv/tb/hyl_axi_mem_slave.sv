@@ -101,6 +101,12 @@ module hyl_axi_mem_slave #(
     return initial_line(line);
   endfunction
 
+  // Backdoor read for the tests: the line as memory holds it, with every
+  // write whose data has arrived applied, whether or not its response has left
+  function automatic bit [`HYL_MEM_DATA_W-1:0] backdoor_read(longint line);
+    return read_line(line);
+  endfunction
+
   function automatic longint latency();
     if (fixed_latency > 0) return longint'(fixed_latency);
     return longint'($urandom_range(latency_max, latency_min));

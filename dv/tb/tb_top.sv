@@ -395,7 +395,7 @@ module tb_top #(
   longint ddat_beats;
   longint mem_reads;
   bit     irq_seen;
-  bit [1:0] irq_enable_shadow;
+  bit [2:0] irq_enable_shadow;
   longint irq_enable_cycle;
   int     region;
   int     watch_slice;
@@ -502,7 +502,7 @@ module tb_top #(
     rdata  = apb_prdata;
     slverr = apb_pslverr;
     if (write && !slverr && addr == REG_IRQ_ENABLE) begin
-      irq_enable_shadow = wdata[1:0];
+      irq_enable_shadow = wdata[2:0];
       irq_enable_cycle  = cycle;
     end
     apb_psel    <= 1'b0;
@@ -1670,7 +1670,7 @@ module tb_top #(
       apb_expect(REG_REPL_MODE, 32'(m), "REPL_MODE written");
     end
     apb_write(REG_IRQ_ENABLE, '1);
-    apb_expect(REG_IRQ_ENABLE, 32'h3, "IRQ_ENABLE written");
+    apb_expect(REG_IRQ_ENABLE, 32'h7, "IRQ_ENABLE written");
     wait_cycles(2);
     if (irq) tb_error("irq high with both causes enabled and none pending");
     apb_write(REG_IRQ_ENABLE, 0);
@@ -1708,10 +1708,19 @@ module tb_top #(
     apb_expect(REG_REPL_MODE, 32'h1, "REPL_MODE after refused writes");
     apb_write(REG_ID, 32'h0, 1'b1);
     apb_expect(REG_ID, ID_VALUE, "ID after a refused write");
-    for (int a = REG_MAINT_FIRST; a <= REG_MAINT_LAST; a += 4) begin
-      apb_write(12'(a), '1, 1'b1);
-      apb_expect(12'(a), 0, "maintenance register after a refused write");
+
+    // Maintenance operands read back bar the reserved HI bits, a control write
+    // without START keeps OP and MODE only, and an idle status clears nothing
+    for (int a = REG_MAINT_FIRST + 8; a <= REG_MAINT_LAST; a += 4) begin
+      apb_write(12'(a), '1);
+      apb_expect(12'(a), (a == 12'h054 || a == 12'h05C) ? 32'h3FF : '1, "maintenance operand written");
+      apb_write(12'(a), 0);
     end
+    apb_write(REG_MAINT_FIRST, 32'hFFFF_FFFE);
+    apb_expect(REG_MAINT_FIRST, 32'h6, "MAINT_CTRL without START");
+    apb_write(REG_MAINT_FIRST, 0);
+    apb_write(REG_MAINT_FIRST + 4, '1);
+    apb_expect(REG_MAINT_FIRST + 4, 0, "MAINT_STATUS after a write while idle");
 
     // Unmapped and misaligned addresses: PSLVERR, zero data, nothing written
     unmapped = '{12'h004, 12'h008, 12'h00C, 12'h028, 12'h02C, 12'h038, 12'h03C, 12'h064,
@@ -2567,6 +2576,7 @@ module tb_top #(
   endtask
 
   `include "tb_tests_wb.svh"
+  `include "tb_tests_maint.svh"
 
   // Test selection
 
@@ -2651,6 +2661,18 @@ module tb_top #(
       "t_stale_own_bit":    t_stale_own_bit();
       "t_compack_class":    t_compack_class();
       "t_wb_buffer_release": t_wb_buffer_release();
+      "t_maint_clean_set_way": t_maint_clean_set_way();
+      "t_maint_flush_set_way": t_maint_flush_set_way();
+      "t_maint_clean_range":   t_maint_clean_range();
+      "t_maint_flush_range":   t_maint_flush_range();
+      "t_maint_traffic":       t_maint_traffic();
+      "t_maint_traffic_io":    t_maint_traffic_io();
+      "t_maint_one_line":      t_maint_one_line();
+      "t_maint_flush_all":     t_maint_flush_all();
+      "t_maint_reset":         t_maint_reset();
+      "t_maint_write_err":     t_maint_write_err();
+      "t_maint_mask_change":   t_maint_mask_change();
+      "t_maint_apb":           t_maint_apb();
       default:              $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();
