@@ -57,7 +57,7 @@ def collect(root, listing=None):
         })
     if not listing.exists():
         problems.append(f"{listing} is missing")
-        return name_by_seed(tests), problems
+        return tests, problems
     for number, line in enumerate(listing.read_text().splitlines(), 1):
         words = line.split("#", 1)[0].split()
         if not words:
@@ -74,17 +74,14 @@ def collect(root, listing=None):
             "seed": seed,
             "plusargs": " ".join([f"+test={name}", f"+seed={seed}"] + words[3:]),
         })
-    return name_by_seed(tests), problems
-
-
-def name_by_seed(tests):
-    # A test run on several seeds in one build is told apart by its seed
-    names = [test["name"] for test in tests]
+    # A test listed with several seeds in one build is named by its seed too
+    counts = {}
     for test in tests:
-        test["id"] = test["name"]
-        if names.count(test["name"]) > 1:
-            test["id"] = f"{test['name']}/{test['seed']}"
-    return tests
+        counts[test["name"]] = counts.get(test["name"], 0) + 1
+    for test in tests:
+        if counts[test["name"]] > 1:
+            test["name"] += f"/{test['seed']}"
+    return tests, problems
 
 
 def command(kind, test, objdir):
@@ -147,7 +144,7 @@ def build(key, test, root, logdir, timeout):
 
 
 def run(test, key, root, logdir, timeout):
-    log = logdir / (test.get("id", test["name"]).replace("/", "_") + ".log")
+    log = logdir / (test["name"].replace("/", "_") + ".log")
     log.unlink(missing_ok=True)
     start = time.monotonic()
     status = shell(command("SIM_RUN", test, logdir / "obj" / key), root, log, timeout)
@@ -173,8 +170,7 @@ def main():
 
     tests, problems = collect(root, args.list.resolve() if args.list else None)
     if args.only:
-        tests = [t for t in tests if t["id"] in args.only or t["name"] in args.only
-                 or t["name"].split("/")[0] in args.only]
+        tests = [t for t in tests if t["name"] in args.only or t["name"].split("/")[0] in args.only]
         problems = []
     known = known_issues(root / "README.md")
 
@@ -189,18 +185,18 @@ def main():
         built = dict(zip(keys, pool.map(
             lambda k: build(k, keys[k], root, logdir, args.timeout), keys)))
         runnable = [t for t in tests if built[t["key"]]]
-        results = dict(zip((t["id"] for t in runnable), pool.map(
+        results = dict(zip((t["name"] for t in runnable), pool.map(
             lambda t: run(t, t["key"], root, logdir, args.timeout), runnable)))
 
     passed = failed = 0
     known_failures, known_passes, measures = [], [], []
     for test in tests:
-        name = test["id"]
+        name = test["name"]
         if name in results:
             outcome, seconds, log = results[name]
         else:
             outcome, seconds, log = "build", 0.0, logdir / f"build_{test['key']}.log"
-        is_known = bool({name, test["name"], name.split("/")[0]} & known)
+        is_known = name in known or name.split("/")[0] in known
         if log.exists():
             measures += [f"{name:32} {line.partition(' ')[2]}" for line in
                          log.read_text(errors="replace").splitlines() if line.startswith("MEASURE ")]
