@@ -41,9 +41,12 @@ def known_issues(readme):
     return names
 
 
-def collect(root):
+def collect(root, listing=None):
+    # A list other than the suite's, such as the regression's, brings no unit tests
     tests, problems = [], []
-    for unit in sorted((root / "dv/unit").glob("*/")):
+    units = sorted((root / "dv/unit").glob("*/")) if listing is None else []
+    listing = listing or root / "dv/tests/tests.list"
+    for unit in units:
         tests.append({
             "name": f"tb_{unit.name}",
             "filelist": f"dv/unit/{unit.name}/{unit.name}.f",
@@ -52,16 +55,15 @@ def collect(root):
             "seed": "1",
             "plusargs": "+seed=1",
         })
-    listing = root / "dv/tests/tests.list"
     if not listing.exists():
-        problems.append("dv/tests/tests.list is missing")
+        problems.append(f"{listing} is missing")
         return tests, problems
     for number, line in enumerate(listing.read_text().splitlines(), 1):
         words = line.split("#", 1)[0].split()
         if not words:
             continue
         if len(words) < 3 or words[1] not in BUILDS or not words[2].isdigit():
-            problems.append(f"tests.list line {number} not understood: {line.strip()}")
+            problems.append(f"{listing.name} line {number} not understood: {line.strip()}")
             continue
         name, build, seed = words[:3]
         tests.append({
@@ -160,12 +162,13 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--timeout", type=int, default=600, help="seconds per build or run")
     parser.add_argument("--only", action="append", help="run only these tests")
+    parser.add_argument("--list", type=Path, help="run this list instead of dv/tests/tests.list")
     args = parser.parse_args()
     root = args.root.resolve()
     logdir = args.build_dir.resolve()
     (logdir / "obj").mkdir(parents=True, exist_ok=True)
 
-    tests, problems = collect(root)
+    tests, problems = collect(root, args.list.resolve() if args.list else None)
     if args.only:
         tests = [t for t in tests if t["name"] in args.only or t["name"].split("/")[0] in args.only]
         problems = []
