@@ -659,11 +659,16 @@ Offset         Name                Access  Reset         Meaning
 0x010 + 4c     COS_MASK[c]         RW      0x0000_FFFF   Ways a fill of class ``c`` (0 to 3) may take
 0x020          IO_MASK             RW      0x0000_0003   Ways an I/O write may take when it misses
 0x024          REPL_MODE           RW      0x0000_0002   Insertion policy: 0 SRRIP, 1 BRRIP, 2 DRRIP
-0x030          IRQ_STATUS          W1C     0x0000_0000   Interrupt causes, bit 0 and bit 1 below
+0x030          IRQ_STATUS          W1C     0x0000_0000   Interrupt causes, bits 0 to 2 below
 0x034          IRQ_ENABLE          RW      0x0000_0000   Enables, same bits as IRQ_STATUS
-0x040          MAINT_CTRL          \-      0x0000_0000   Reserved for maintenance, see below
-0x044          MAINT_STATUS        \-      0x0000_0000   Reserved for maintenance, see below
-0x048..0x05C   (maintenance)       \-      0x0000_0000   Reserved for maintenance operands, see below
+0x040          MAINT_CTRL          RW      0x0000_0000   Maintenance operation and start, fields below
+0x044          MAINT_STATUS        RO/W1C  0x0000_0000   Maintenance busy, done and write error
+0x048          MAINT_SETS          RW      0x0000_0000   First and last set of a set-and-way operation
+0x04C          MAINT_WAYS          RW      0x0000_0000   LLC and filter ways of a set-and-way operation
+0x050          MAINT_START_LO      RW      0x0000_0000   First line of a range operation, line[31:0]
+0x054          MAINT_START_HI      RW      0x0000_0000   First line of a range operation, line[41:32]
+0x058          MAINT_END_LO        RW      0x0000_0000   Last line of a range operation, line[31:0]
+0x05C          MAINT_END_HI        RW      0x0000_0000   Last line of a range operation, line[41:32]
 0x060          MEM_WR_ERR_COUNT    RW      0x0000_0000   Memory write errors of all slices, [15:0]
 0x080 + 4i     EVT_COUNT[i]        RW      0x0000_0000   Event ``i`` (0 to 7) summed over all slices
 0x100 + 8s     ECC_COUNT[s]        RW      0x0000_0000   Slice ``s`` ECC counts, fields below
@@ -700,6 +705,7 @@ Bit  Name         Set when
 ===  ===========  =================================================================
 0    ECC_UNCORR   Any slice logs an uncorrectable ECC error in its data array
 1    MEM_WR_ERR   A memory write returns SLVERR or DECERR
+2    MAINT_DONE   A maintenance operation finishes (MAINT_STATUS.DONE is set)
 ===  ===========  =================================================================
 
 Writing 1 to a status bit clears it. An event in the same cycle as the clear
@@ -754,18 +760,294 @@ log holds the last one. A new error in the cycle of a clear keeps VALID set.
 Maintenance registers
 ~~~~~~~~~~~~~~~~~~~~~
 
-Maintenance by set and way or by physical address range is not built yet.
-The offsets 0x040 to 0x05C are kept for its control, status and operand
-registers. Until it exists, they read zero and a write to them is refused with
-PSLVERR.
+One maintenance operation runs at a time. Software writes the operands of the
+chosen mode, then writes MAINT_CTRL with START set, and waits for DONE in
+MAINT_STATUS or for the MAINT_DONE interrupt. What an operation does is
+described under `Maintenance`_.
+
+MAINT_CTRL fields:
+
+=====  =====  ======  ==============================================================
+Bits   Field  Access  Meaning
+=====  =====  ======  ==============================================================
+0      START  W       1 starts the operation named by OP and MODE of the same write,
+                      reads as 0
+1      OP     RW      0 clean, 1 flush
+2      MODE   RW      0 by set and way, 1 by line address range
+=====  =====  ======  ==============================================================
+
+MAINT_STATUS fields:
+
+=====  ======  ======  =============================================================
+Bits   Field   Access  Meaning
+=====  ======  ======  =============================================================
+0      BUSY    RO      An operation runs
+1      DONE    W1C     The last operation started has finished
+2      WR_ERR  W1C     A memory write returned SLVERR or DECERR while BUSY was set
+=====  ======  ======  =============================================================
+
+Operand registers:
+
+==============  ======  ===========  ===============================================
+Register        Bits    Field        Meaning
+==============  ======  ===========  ===============================================
+MAINT_SETS      15:0    FIRST_SET    First set of a set-and-way operation
+MAINT_SETS      31:16   LAST_SET     Last set of a set-and-way operation
+MAINT_WAYS      15:0    LLC_WAYS     Bit ``w`` selects LLC way ``w``
+MAINT_WAYS      31:16   FILTER_WAYS  Bit ``16 + w`` selects snoop filter way ``w``
+MAINT_START_LO  31:0    LINE_LO      Line address bits [31:0] of the first line
+MAINT_START_HI  9:0     LINE_HI      Line address bits [41:32] of the first line
+MAINT_END_LO    31:0    LINE_LO      Line address bits [31:0] of the last line
+MAINT_END_HI    9:0     LINE_HI      Line address bits [41:32] of the last line
+==============  ======  ===========  ===============================================
+
+The operand registers read back what was written, apart from the reserved
+bits [31:10] of the two HI registers. The first and last line of a range are
+``{START_HI, START_LO}`` and ``{END_HI, END_LO}``, and both ends belong to
+the range.
+
+The following writes are refused with PSLVERR and change nothing.
+
+- While BUSY is set, every write to MAINT_CTRL and to the operand registers
+  (0x048 to 0x05C). Writes to MAINT_STATUS are accepted.
+- A write to MAINT_CTRL with START set and MODE 0 when FIRST_SET or LAST_SET
+  is 1,024 or more (the number of sets in a slice, 2 to the power SET_W), when
+  FIRST_SET is greater than LAST_SET, or when FILTER_WAYS names a filter way
+  that the build does not have. The non-inclusive build has filter ways 0 to
+  11, so bits [31:28] of MAINT_WAYS must be clear, and the inclusive build has
+  none, so bits [31:16] must be clear.
+- A write to MAINT_CTRL with START set and MODE 1 when the first line is
+  greater than the last line.
+
+The operands of the mode that is not started are not checked. A write to
+MAINT_CTRL with START clear, while BUSY is clear, stores OP and MODE and
+starts nothing. A set-and-way start with both way masks zero is accepted and
+finishes without visiting a line.
+
+An accepted start stores OP and MODE, sets BUSY and clears DONE and WR_ERR,
+all visible from the cycle after its access phase. When the operation
+finishes, BUSY clears and DONE and IRQ_STATUS.MAINT_DONE are set in the same
+cycle. A memory write error in any slice while BUSY is set, including the
+cycle in which the operation finishes, sets WR_ERR. The error is also counted
+in MEM_WR_ERR_COUNT and sets IRQ_STATUS.MEM_WR_ERR as usual. An error in the
+cycle of a write that clears WR_ERR keeps the bit set. Clearing DONE does not
+clear IRQ_STATUS.MAINT_DONE, nor the other way round.
+
+For example, to flush the 4 KiB page at PA 0x41_2345_6000, software writes
+0x048D_1580 to MAINT_START_LO, 0x1 to MAINT_START_HI, 0x048D_15BF to
+MAINT_END_LO and 0x1 to MAINT_END_HI, then 0x7 (START, flush, range) to
+MAINT_CTRL. To clean ways 14 and 15 of every set, it writes 0x03FF_0000 to
+MAINT_SETS, 0x0000_C000 to MAINT_WAYS and 0x1 (START, clean, set and way) to
+MAINT_CTRL.
 
 Maintenance
 -----------
 
-Maintenance by set and way or by physical address range is not built yet. It
-will look up the LLC and the snoop filter, send SnpShared to an exclusive
-owner for a clean and SnpInv to every holder for a flush, and write the newest
-data to memory before it reports done.
+Maintenance cleans or flushes lines in the whole block. A clean writes the
+newest data of a line to memory wherever the LLC or a private L2 holds it
+dirty, and leaves every copy in place. A flush writes the newest data to
+memory and removes the line from every cache, the LLC and, in the
+non-inclusive build, the snoop filter included. The operation is chosen in
+MAINT_CTRL and its operands are given in the registers described under
+`Maintenance registers`_.
+
+Selecting lines
+~~~~~~~~~~~~~~~
+
+Each of the eight slices walks its own arrays, all at the same time. A walk
+is a series of visits. A visit reads one way of one set, either an LLC way or,
+in the non-inclusive build, a filter way, and selects the line it finds there
+when that line is valid and matches the operands.
+
+===========  ===================================================  ===================================
+Mode         Visits in every slice                                Line selected when
+===========  ===================================================  ===================================
+Set and way  Sets FIRST_SET to LAST_SET, in each of them the LLC  The LLC way is valid, or the filter
+             ways of LLC_WAYS and the filter ways of FILTER_WAYS  entry's vector is not empty
+Range        Every set, in each of them every LLC way and, in     As above, and the line lies in the
+             the non-inclusive build, every filter way            range
+===========  ===================================================  ===================================
+
+A set-and-way operation walks the same sets and ways in all eight slices. A
+range operation covers every line of the range, whichever slice it maps to,
+because each slice checks all of its own lines against the range. Class
+masks and the I/O mask play no part in the walk.
+
+A slice visits the filter ways before the LLC ways. It takes the ways in
+increasing order, and for each way it visits the walked sets in increasing
+order, so consecutive visits fall in different sets and banks. Every walked
+set and way is visited once, with one exception. A visit that finds the way
+locked by a transaction in flight (a victim under replacement, a way being
+filled, or a way held by any other entry) is repeated later, and again,
+until it finds the way unlocked. It then selects the line that the way holds
+at that time.
+
+Each selection issues one maintenance transaction for the line in its home
+slice. In the non-inclusive build a line that is held both in the LLC and in
+the filter is selected by two visits, and the second transaction finds the
+state left by the first. A clean of such a line therefore commits twice, and
+a flush commits once, unless the line comes back in between.
+
+Transactions
+~~~~~~~~~~~~
+
+A maintenance transaction takes a tracker entry in its slice and is ordered
+on its line like a request. It looks the line up in the LLC and, in the
+non-inclusive build, in the snoop filter, and acts on the state it finds at
+its pass, which may differ from what the visit saw. A transaction writes at
+most one line to memory, through a writeback buffer entry that it reserves
+before it sends any snoop. It never allocates an LLC way or a filter entry
+and leaves the replacement state alone. Sharers (S and F) never hold dirty
+data, so a clean does not snoop them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 37 37
+
+   * - State at the pass
+     - Clean
+     - Flush
+   * - Line in no cache
+     - nothing
+     - nothing
+   * - LLC clean, no holder
+     - nothing
+     - LLC way written invalid
+   * - LLC dirty, no holder
+     - LLC copy to memory, LLC dirty bit cleared
+     - LLC copy to memory, LLC way written invalid
+   * - Sharers (exclusive bit clear), LLC clean or absent
+     - nothing
+     - SnpInv to every holder, LLC way written invalid
+   * - Sharers, LLC dirty
+     - LLC copy to memory, LLC dirty bit cleared
+     - SnpInv to every holder, LLC copy to memory, LLC way written invalid
+   * - Exclusive owner that answers with dirty data (it held M)
+     - SnpOnce to the owner, its data to memory and, where the LLC holds the
+       line, into the LLC copy, which is left clean
+     - SnpInv to the owner, its data to memory, LLC way written invalid
+   * - Exclusive owner that answers without data, LLC dirty
+     - SnpOnce to the owner, LLC copy to memory, LLC dirty bit cleared
+     - SnpInv to the owner, LLC copy to memory, LLC way written invalid
+   * - Exclusive owner that answers without data, LLC clean or absent
+     - SnpOnce to the owner
+     - SnpInv to the owner, LLC way written invalid
+
+In the non-inclusive build every flush that finds a filter entry frees it,
+and a line held only by the filter (LLC absent) is covered by the rows above
+with the LLC absent. An owner in E may have modified its line silently, which
+is why a clean snoops every exclusive owner. The SnpOnce response follows
+the snoop response table, so an M owner keeps M and an E owner keeps E, and
+presence is never changed by it. A holder whose line sits in its writeback
+buffer answers as the L2 rules say. Its WriteBack, served later, is accepted
+as the owner's after a clean and dropped after a flush.
+
+Every maintenance transaction is reported once on the commit hook (see
+`Verification hooks`_), after all of its snoop responses have arrived. Its
+tracker entry is reported as retired after the commit.
+
+======  =====  =====  =========  ===============  ===============  ==================
+Op      Agent  Txn    Grant      Presence after   Exclusive after  LLC dirty after
+======  =====  =====  =========  ===============  ===============  ==================
+Clean   9      12     3 (none)   Unchanged        Unchanged        0
+Flush   9      13     3 (none)   0                0                0
+======  =====  =====  =========  ===============  ===============  ==================
+
+For a line that the LLC does not hold, "LLC dirty after" is 0 as usual, and
+in the non-inclusive build a line without a filter entry reports presence 0.
+A maintenance transaction counts in the SNOOP and MEM_WRITE events like any
+other, and never in READ_HIT or READ_MISS.
+
+With no other traffic on the selected lines during the operation, the
+outcome when DONE is set is as follows. After a clean, memory holds the
+newest data of every selected line, every LLC copy of those lines is clean,
+and every copy is where it was, in the state it had. After a flush, no cache
+holds a selected line, the presence of each is empty, and memory holds its
+newest data. In a range operation with other traffic, a line of the range
+that a cache held dirty when the start was accepted reaches memory with data
+at least as new as at the start, and a line that is requested again during a
+flush may be cached when DONE is set.
+
+Completion and the walk bound
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A slice has finished its part when it has made all of its visits, every
+transaction it issued has retired, and every memory write that it issued up
+to that point has its write response. This includes writes of other
+transactions that were in flight then. The operation finishes when all eight
+slices have finished, so DONE is set only after the write response of the
+last memory write that the operation caused.
+
+A slice keeps at most four maintenance transactions in flight, so at least
+28 tracker entries stay open to core and I/O requests. Visits have the
+lowest priority in the slice's pipeline, below new requests, and core and
+I/O traffic go on during a walk. A walk slows down under heavy traffic, and
+the bound below holds only without it.
+
+Let V be the number of visits of a slice without repeats, T the number of
+transactions it issues, and Tm and Tc as in `Retirement bound`_. With no
+other traffic, DONE is set within 5 x V + ceil(T / 4) x (2 x Tm + 2 x Tc + 256)
++ Tm + 64 cycles of the access phase of the start.
+
+=============  ================================  ========================================
+Mode           V in the inclusive build          V in the non-inclusive build
+=============  ================================  ========================================
+Set and way    (LAST_SET - FIRST_SET + 1) x the  (LAST_SET - FIRST_SET + 1) x the number
+               number of bits in LLC_WAYS        of bits in LLC_WAYS and FILTER_WAYS
+Range          16,384 (1,024 sets x 16 ways)     28,672 (1,024 sets x 28 ways)
+=============  ================================  ========================================
+
+For example, a range clean of an inclusive cache that holds no valid line
+issues no transaction and finishes within 81,920 + Tm + 64 cycles.
+
+An operation that is started before the slices have finished their
+initialization begins its walk when they have.
+
+Errors and reset
+~~~~~~~~~~~~~~~~
+
+A memory write that returns SLVERR or DECERR during an operation sets WR_ERR
+(see `Maintenance registers`_). The operation goes on, and a flush still
+removes the line, so its data may be lost. An uncorrectable ECC error in an
+LLC copy that a transaction reads for memory is logged in the slice's
+ECC_LOG and counted like any other, and the line is written to memory as it
+was read.
+
+A reset in the middle of an operation ends it with every other transaction.
+BUSY, DONE and WR_ERR return to 0 and nothing reports the operation again.
+The initialization after reset clears every tag, so the cached data is lost
+whether or not the walk had reached it.
+
+Meetings on one line
+~~~~~~~~~~~~~~~~~~~~
+
+===================================================  ====================================================
+Meeting                                              Outcome
+===================================================  ====================================================
+Core request and maintenance transaction             Served in the order of arrival at the slice. The
+                                                     transaction arrives when the walker hands it to the
+                                                     tracker. A request served first leaves the state that
+                                                     the transaction acts on, and one served later sees
+                                                     the cleaned or flushed line.
+WriteBack and maintenance transaction                Ordered as a request and an eviction ("Meetings on one
+                                                     line or resource"), so the order is free. A flush
+                                                     served first is answered from the L2's writeback
+                                                     buffer and the WriteBack is then dropped. A clean
+                                                     served first writes the buffered data to memory and
+                                                     the WriteBack is then accepted.
+I/O write and maintenance transaction                Arrival order. An I/O write holds its line until its
+                                                     IoCommit or IoCancel, so a transaction behind it
+                                                     cleans or flushes the written line.
+I/O read and maintenance transaction                 Arrival order. A read after a flush reads memory,
+                                                     after the flush's write response.
+Two transactions of one walk on one line             Served in issue order. The second acts on the state
+                                                     the first left.
+Set-and-way visit of a way locked by a transaction   The visit is repeated until the way is unlocked, then
+                                                     the line held at that time is selected.
+Set-and-way flush while a class mask is written      The walk is not changed. A way that a fill takes
+                                                     again after its visit keeps the new line.
+Start while an operation runs                        Refused with PSLVERR, the running operation goes on.
+===================================================  ====================================================
 
 Verification hooks
 ------------------
