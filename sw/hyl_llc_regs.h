@@ -34,11 +34,43 @@
 #define HYL_LLC_IRQ_ECC_UNCORR      0x00000001u
 #define HYL_LLC_IRQ_MEM_WR_ERR      0x00000002u
 
-/* Maintenance, reserved: reads return zero and writes get PSLVERR */
+/* Interrupt cause: a maintenance operation finished */
+#define HYL_LLC_IRQ_MAINT_DONE      0x00000004u
+
+/* Maintenance control. Writes to the control and operand registers are
+ * refused with PSLVERR while BUSY is set, and so is a start whose operands
+ * fall outside the cache or whose first set or line is above the last. */
 #define HYL_LLC_MAINT_CTRL          0x040u
+#define HYL_LLC_MAINT_CTRL_START    0x00000001u
+#define HYL_LLC_MAINT_CTRL_FLUSH    0x00000002u
+#define HYL_LLC_MAINT_CTRL_RANGE    0x00000004u
+
 #define HYL_LLC_MAINT_STATUS        0x044u
-#define HYL_LLC_MAINT_FIRST         0x040u
-#define HYL_LLC_MAINT_LAST          0x05cu
+#define HYL_LLC_MAINT_STATUS_BUSY   0x00000001u
+#define HYL_LLC_MAINT_STATUS_DONE   0x00000002u
+#define HYL_LLC_MAINT_STATUS_WR_ERR 0x00000004u
+
+/* Set-and-way operands */
+#define HYL_LLC_NUM_SETS            1024u
+#define HYL_LLC_NUM_FILTER_WAYS     12u
+#define HYL_LLC_MAINT_SETS          0x048u
+#define HYL_LLC_MAINT_FIRST_SET_MASK  0x0000ffffu
+#define HYL_LLC_MAINT_FIRST_SET_SHIFT 0
+#define HYL_LLC_MAINT_LAST_SET_MASK   0xffff0000u
+#define HYL_LLC_MAINT_LAST_SET_SHIFT  16
+#define HYL_LLC_MAINT_WAYS          0x04cu
+#define HYL_LLC_MAINT_LLC_WAYS_MASK     0x0000ffffu
+#define HYL_LLC_MAINT_LLC_WAYS_SHIFT    0
+#define HYL_LLC_MAINT_FILTER_WAYS_MASK  0x0fff0000u
+#define HYL_LLC_MAINT_FILTER_WAYS_SHIFT 16
+
+/* Range operands, line addresses (PA[47:6]) split into low and high words */
+#define HYL_LLC_MAINT_START_LO      0x050u
+#define HYL_LLC_MAINT_START_HI      0x054u
+#define HYL_LLC_MAINT_END_LO        0x058u
+#define HYL_LLC_MAINT_END_HI        0x05cu
+#define HYL_LLC_MAINT_LINE_HI_MASK  0x000003ffu
+#define HYL_LLC_LINE_SHIFT          6
 
 /* Memory write errors, all slices, saturating */
 #define HYL_LLC_MEM_WR_ERR_COUNT    0x060u

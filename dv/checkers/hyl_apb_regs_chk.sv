@@ -17,8 +17,13 @@ module hyl_apb_regs_chk (
     input logic [       `HYL_WAYS-1:0] cfg_io_mask,
     input logic [                 1:0] cfg_repl_mode,
     input logic                        cfg_mask_update,
-    input logic [                 1:0] irq_status_reg,
-    input logic [                 1:0] irq_enable_reg
+    input logic [                 2:0] irq_status_reg,
+    input logic [                 2:0] irq_enable_reg,
+    input logic                        maint_start,
+    input logic                        maint_busy_reg,
+    input logic                        maint_done_reg,
+    input logic                        maint_finish,
+    input logic [               149:0] maint_operands
 );
 
   wire setup = s_apb_psel && !s_apb_penable;
@@ -95,24 +100,70 @@ module hyl_apb_regs_chk (
   assert property (@(posedge clk) disable iff (rst) irq == |(irq_status_reg & irq_enable_reg))
   else $error("hyl_apb_regs: irq disagrees with status and enable");
 
+  // Maintenance: one start pulse per operation, operands frozen while busy
+  a_maint_start_pulse :
+  assert property (@(posedge clk) disable iff (rst) maint_start |-> maint_busy_reg && !$past(
+      maint_busy_reg
+  ))
+  else $error("hyl_apb_regs: maintenance start without a new operation");
+
+  a_maint_busy_rises_with_start :
+  assert property (@(posedge clk) disable iff (rst) !$past(
+      rst
+  ) && maint_busy_reg && !$past(
+      maint_busy_reg
+  ) |-> maint_start)
+  else $error("hyl_apb_regs: maintenance busy without a start pulse");
+
+  a_maint_operands_stable :
+  assert property (@(posedge clk) disable iff (rst) maint_busy_reg && $past(
+      maint_busy_reg
+  ) |-> $stable(
+      maint_operands
+  ))
+  else $error("hyl_apb_regs: maintenance operands changed during an operation");
+
+  a_maint_done_on_finish :
+  assert property (@(posedge clk) disable iff (rst) maint_finish |=> !maint_busy_reg &&
+      maint_done_reg && irq_status_reg[2])
+  else $error("hyl_apb_regs: maintenance finish did not set done and the interrupt");
+
+  a_maint_finish_busy :
+  assert property (@(posedge clk) disable iff (rst) maint_finish |-> maint_busy_reg)
+  else $error("hyl_apb_regs: maintenance finish while idle");
+
 endmodule
 
 bind hyl_apb_regs hyl_apb_regs_chk u_hyl_apb_regs_chk (
-    .clk            (clk),
-    .rst            (rst),
-    .s_apb_psel     (s_apb_psel),
-    .s_apb_penable  (s_apb_penable),
-    .s_apb_pwrite   (s_apb_pwrite),
-    .s_apb_paddr    (s_apb_paddr),
-    .s_apb_pwdata   (s_apb_pwdata),
-    .s_apb_prdata   (s_apb_prdata),
-    .s_apb_pready   (s_apb_pready),
-    .s_apb_pslverr  (s_apb_pslverr),
-    .irq            (irq),
-    .cfg_cos_masks  (cfg_cos_masks),
-    .cfg_io_mask    (cfg_io_mask),
-    .cfg_repl_mode  (cfg_repl_mode),
+    .clk(clk),
+    .rst(rst),
+    .s_apb_psel(s_apb_psel),
+    .s_apb_penable(s_apb_penable),
+    .s_apb_pwrite(s_apb_pwrite),
+    .s_apb_paddr(s_apb_paddr),
+    .s_apb_pwdata(s_apb_pwdata),
+    .s_apb_prdata(s_apb_prdata),
+    .s_apb_pready(s_apb_pready),
+    .s_apb_pslverr(s_apb_pslverr),
+    .irq(irq),
+    .cfg_cos_masks(cfg_cos_masks),
+    .cfg_io_mask(cfg_io_mask),
+    .cfg_repl_mode(cfg_repl_mode),
     .cfg_mask_update(cfg_mask_update),
-    .irq_status_reg (irq_status_reg),
-    .irq_enable_reg (irq_enable_reg)
+    .irq_status_reg(irq_status_reg),
+    .irq_enable_reg(irq_enable_reg),
+    .maint_start(maint_start),
+    .maint_busy_reg(maint_busy_reg),
+    .maint_done_reg(maint_done_reg),
+    .maint_finish(maint_finish),
+    .maint_operands({
+      maint_flush_reg,
+      maint_range_reg,
+      maint_first_set_reg,
+      maint_last_set_reg,
+      maint_llc_ways_reg,
+      maint_filter_ways_reg,
+      maint_first_line_reg,
+      maint_last_line_reg
+    })
 );

@@ -1,11 +1,16 @@
 `include "hyl_defs.vh"
 
-// APB3 register block: configuration, interrupt, ECC logs and event counters.
-// Every access completes without wait states. A write that would leave a mask
-// unusable (a zero class mask, an I/O mask without one or two ways) is refused
-// with PSLVERR and changes nothing. The maintenance registers are reserved
-// until the walker exists: they read zero and refuse writes.
-module hyl_apb_regs (
+// APB3 register block: configuration, interrupt, maintenance control, ECC
+// logs and event counters. Every access completes without wait states. A write
+// that would leave a mask unusable, or a maintenance start with bad operands, is
+// refused with PSLVERR and changes nothing. A maintenance operation is broadcast
+// to the slices with a start pulse, its operands stay in their registers until
+// it ends, and it ends when every slice has pulsed its done.
+module hyl_apb_regs #(
+    parameter INCLUSIVE = 1,
+    parameter SET_W = `HYL_SET_W,
+    parameter FILTER_WAYS = 12
+) (
     input wire clk,
     input wire rst,
 
@@ -32,7 +37,19 @@ module hyl_apb_regs (
     input wire [           `HYL_NUM_SLICES-1:0] ecc_err_valid,
     input wire [         `HYL_NUM_SLICES*2-1:0] ecc_err_bank,
     input wire [        `HYL_NUM_SLICES*13-1:0] ecc_err_row,
-    input wire [           `HYL_NUM_SLICES-1:0] mem_wr_err
+    input wire [           `HYL_NUM_SLICES-1:0] mem_wr_err,
+
+    // Maintenance, to every slice's walker
+    output wire                       maint_start,
+    output wire                       maint_flush,
+    output wire                       maint_range,
+    output wire [          SET_W-1:0] maint_first_set,
+    output wire [          SET_W-1:0] maint_last_set,
+    output wire [      `HYL_WAYS-1:0] maint_llc_ways,
+    output wire [    FILTER_WAYS-1:0] maint_filter_ways,
+    output wire [    `HYL_LINE_W-1:0] maint_first_line,
+    output wire [    `HYL_LINE_W-1:0] maint_last_line,
+    input  wire [`HYL_NUM_SLICES-1:0] maint_done
 );
 
   localparam SLICES = `HYL_NUM_SLICES;
@@ -50,15 +67,23 @@ module hyl_apb_regs (
   localparam [9:0] ADDR_REPL_MODE = 10'h009;
   localparam [9:0] ADDR_IRQ_STATUS = 10'h00C;
   localparam [9:0] ADDR_IRQ_ENABLE = 10'h00D;
-  localparam [9:0] ADDR_MAINT = 10'h010;  // 0x040 to 0x05C
+  localparam [9:0] ADDR_MAINT_CTRL = 10'h010;
+  localparam [9:0] ADDR_MAINT_STATUS = 10'h011;
+  localparam [9:0] ADDR_MAINT_SETS = 10'h012;
+  localparam [9:0] ADDR_MAINT_WAYS = 10'h013;
+  localparam [9:0] ADDR_MAINT_START_LO = 10'h014;
+  localparam [9:0] ADDR_MAINT_START_HI = 10'h015;
+  localparam [9:0] ADDR_MAINT_END_LO = 10'h016;
+  localparam [9:0] ADDR_MAINT_END_HI = 10'h017;
   localparam [9:0] ADDR_MEM_WR_ERR = 10'h018;
   localparam [9:0] ADDR_EVT_COUNT = 10'h020;  // 0x080 to 0x09C
   localparam [9:0] ADDR_ECC = 10'h040;  // 0x100 to 0x13C, two words per slice
 
   localparam [31:0] ID_VALUE = 32'h4859_0100;
-  localparam IRQ_BITS = 2;
+  localparam IRQ_BITS = 3;
   localparam IRQ_ECC = 0;
   localparam IRQ_MEM_WR = 1;
+  localparam IRQ_MAINT_DONE = 2;
   localparam [1:0] REPL_MODE_RESERVED = 2'd3;
   localparam [WAYS-1:0] COS_MASK_RESET = {WAYS{1'b1}};
   localparam [WAYS-1:0] IO_MASK_RESET = 16'h0003;
@@ -78,7 +103,17 @@ module hyl_apb_regs (
   wire hit_repl_mode = aligned && (word == ADDR_REPL_MODE);
   wire hit_irq_status = aligned && (word == ADDR_IRQ_STATUS);
   wire hit_irq_enable = aligned && (word == ADDR_IRQ_ENABLE);
-  wire hit_maint = aligned && (word[9:3] == ADDR_MAINT[9:3]);
+  wire hit_maint_ctrl = aligned && (word == ADDR_MAINT_CTRL);
+  wire hit_maint_status = aligned && (word == ADDR_MAINT_STATUS);
+  wire hit_maint_sets = aligned && (word == ADDR_MAINT_SETS);
+  wire hit_maint_ways = aligned && (word == ADDR_MAINT_WAYS);
+  wire hit_maint_start_lo = aligned && (word == ADDR_MAINT_START_LO);
+  wire hit_maint_start_hi = aligned && (word == ADDR_MAINT_START_HI);
+  wire hit_maint_end_lo = aligned && (word == ADDR_MAINT_END_LO);
+  wire hit_maint_end_hi = aligned && (word == ADDR_MAINT_END_HI);
+  wire hit_maint_operand = hit_maint_sets || hit_maint_ways || hit_maint_start_lo ||
+      hit_maint_start_hi || hit_maint_end_lo || hit_maint_end_hi;
+  wire hit_maint = hit_maint_ctrl || hit_maint_status || hit_maint_operand;
   wire hit_mem_wr_err = aligned && (word == ADDR_MEM_WR_ERR);
   wire hit_evt = aligned && (word[9:3] == ADDR_EVT_COUNT[9:3]);
   wire hit_ecc = aligned && (word[9:4] == ADDR_ECC[9:4]);
@@ -119,8 +154,40 @@ module hyl_apb_regs (
   wire io_bad = (io_ways == 5'd0) || (io_ways > 5'd2);
   wire mode_bad = (s_apb_pwdata[1:0] == REPL_MODE_RESERVED);
 
-  wire refuse = !hit_any || (s_apb_pwrite && (hit_id || hit_maint ||
-      (hit_cos && cos_bad) || (hit_io_mask && io_bad) || (hit_repl_mode && mode_bad)));
+  // Maintenance operands and start checks
+  localparam MAINT_SET_FIELD_W = 16;
+  localparam LINE_HI_W = `HYL_LINE_W - 32;
+  localparam MAINT_CTRL_START = 0;
+  localparam MAINT_CTRL_FLUSH = 1;
+  localparam MAINT_CTRL_RANGE = 2;
+
+  reg maint_busy_reg;
+  reg maint_done_reg;
+  reg maint_wr_err_reg;
+  reg maint_flush_reg;
+  reg maint_range_reg;
+  reg [MAINT_SET_FIELD_W-1:0] maint_first_set_reg;
+  reg [MAINT_SET_FIELD_W-1:0] maint_last_set_reg;
+  reg [WAYS-1:0] maint_llc_ways_reg;
+  reg [WAYS-1:0] maint_filter_ways_reg;
+  reg [`HYL_LINE_W-1:0] maint_first_line_reg;
+  reg [`HYL_LINE_W-1:0] maint_last_line_reg;
+
+  wire set_out_of_range = (maint_first_set_reg[MAINT_SET_FIELD_W-1:SET_W] != 0) ||
+      (maint_last_set_reg[MAINT_SET_FIELD_W-1:SET_W] != 0);
+  wire sets_reversed = maint_first_set_reg > maint_last_set_reg;
+  // The inclusive build has no filter, so any filter way is outside it
+  wire filter_ways_bad = (INCLUSIVE != 0) ? (maint_filter_ways_reg != {WAYS{1'b0}}) :
+      (maint_filter_ways_reg[WAYS-1:FILTER_WAYS] != 0);
+  wire set_way_bad = set_out_of_range || sets_reversed || filter_ways_bad;
+  wire range_bad = maint_first_line_reg > maint_last_line_reg;
+  wire start_request = hit_maint_ctrl && s_apb_pwdata[MAINT_CTRL_START];
+  wire start_bad = s_apb_pwdata[MAINT_CTRL_RANGE] ? range_bad : set_way_bad;
+  wire maint_locked = maint_busy_reg && (hit_maint_ctrl || hit_maint_operand);
+
+  wire refuse = !hit_any || (s_apb_pwrite && (hit_id || maint_locked ||
+      (start_request && start_bad) || (hit_cos && cos_bad) || (hit_io_mask && io_bad) ||
+      (hit_repl_mode && mode_bad)));
 
   wire write_ok = write && !refuse;
   wire cos_write = write_ok && hit_cos;
@@ -165,6 +232,97 @@ module hyl_apb_regs (
   assign cfg_repl_mode = repl_mode_reg;
   assign cfg_mask_update = mask_update_reg;
 
+  // Maintenance operation
+  reg maint_start_reg;
+  reg [SLICES-1:0] slice_done_reg;
+
+  wire maint_start_write = write_ok && start_request;
+  wire maint_status_write = write_ok && hit_maint_status;
+  wire [SLICES-1:0] slice_done_all = slice_done_reg | maint_done;
+  wire maint_finish = maint_busy_reg && (&slice_done_all);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      maint_busy_reg        <= 1'b0;
+      maint_done_reg        <= 1'b0;
+      maint_wr_err_reg      <= 1'b0;
+      maint_start_reg       <= 1'b0;
+      slice_done_reg        <= {SLICES{1'b0}};
+      maint_flush_reg       <= 1'b0;
+      maint_range_reg       <= 1'b0;
+      maint_first_set_reg   <= {MAINT_SET_FIELD_W{1'b0}};
+      maint_last_set_reg    <= {MAINT_SET_FIELD_W{1'b0}};
+      maint_llc_ways_reg    <= {WAYS{1'b0}};
+      maint_filter_ways_reg <= {WAYS{1'b0}};
+      maint_first_line_reg  <= {`HYL_LINE_W{1'b0}};
+      maint_last_line_reg   <= {`HYL_LINE_W{1'b0}};
+    end else begin
+      maint_start_reg <= maint_start_write;
+
+      // Control and operands, writable only while idle
+      if (write_ok && hit_maint_ctrl) begin
+        maint_flush_reg <= s_apb_pwdata[MAINT_CTRL_FLUSH];
+        maint_range_reg <= s_apb_pwdata[MAINT_CTRL_RANGE];
+      end
+      if (write_ok && hit_maint_sets) begin
+        maint_first_set_reg <= s_apb_pwdata[MAINT_SET_FIELD_W-1:0];
+        maint_last_set_reg  <= s_apb_pwdata[31:MAINT_SET_FIELD_W];
+      end
+      if (write_ok && hit_maint_ways) begin
+        maint_llc_ways_reg    <= s_apb_pwdata[WAYS-1:0];
+        maint_filter_ways_reg <= s_apb_pwdata[31:WAYS];
+      end
+      if (write_ok && hit_maint_start_lo) begin
+        maint_first_line_reg[31:0] <= s_apb_pwdata;
+      end
+      if (write_ok && hit_maint_start_hi) begin
+        maint_first_line_reg[`HYL_LINE_W-1:32] <= s_apb_pwdata[LINE_HI_W-1:0];
+      end
+      if (write_ok && hit_maint_end_lo) begin
+        maint_last_line_reg[31:0] <= s_apb_pwdata;
+      end
+      if (write_ok && hit_maint_end_hi) begin
+        maint_last_line_reg[`HYL_LINE_W-1:32] <= s_apb_pwdata[LINE_HI_W-1:0];
+      end
+
+      // Busy from the start to the last slice's done
+      if (maint_start_write) begin
+        maint_busy_reg <= 1'b1;
+        slice_done_reg <= {SLICES{1'b0}};
+      end else if (maint_finish) begin
+        maint_busy_reg <= 1'b0;
+      end else if (maint_busy_reg) begin
+        slice_done_reg <= slice_done_all;
+      end
+
+      // Status, an event wins over a clear in the same cycle
+      if (maint_start_write) begin
+        maint_done_reg <= 1'b0;
+      end else if (maint_finish) begin
+        maint_done_reg <= 1'b1;
+      end else if (maint_status_write && s_apb_pwdata[1]) begin
+        maint_done_reg <= 1'b0;
+      end
+      if (maint_start_write) begin
+        maint_wr_err_reg <= 1'b0;
+      end else if (maint_busy_reg && (|mem_wr_err)) begin
+        maint_wr_err_reg <= 1'b1;
+      end else if (maint_status_write && s_apb_pwdata[2]) begin
+        maint_wr_err_reg <= 1'b0;
+      end
+    end
+  end
+
+  assign maint_start = maint_start_reg;
+  assign maint_flush = maint_flush_reg;
+  assign maint_range = maint_range_reg;
+  assign maint_first_set = maint_first_set_reg[SET_W-1:0];
+  assign maint_last_set = maint_last_set_reg[SET_W-1:0];
+  assign maint_llc_ways = maint_llc_ways_reg;
+  assign maint_filter_ways = maint_filter_ways_reg[FILTER_WAYS-1:0];
+  assign maint_first_line = maint_first_line_reg;
+  assign maint_last_line = maint_last_line_reg;
+
   // Interrupt status, a new event wins over a clear in the same cycle
   reg  [IRQ_BITS-1:0] irq_status_reg;
   reg  [IRQ_BITS-1:0] irq_status_next;
@@ -173,6 +331,7 @@ module hyl_apb_regs (
   wire [IRQ_BITS-1:0] irq_set;
   assign irq_set[IRQ_ECC] = |ecc_err_valid;
   assign irq_set[IRQ_MEM_WR] = |mem_wr_err;
+  assign irq_set[IRQ_MAINT_DONE] = maint_finish;
 
   always @(*) begin
     irq_status_next = irq_status_reg;
@@ -324,6 +483,31 @@ module hyl_apb_regs (
     end
     if (hit_irq_enable) begin
       read_data[IRQ_BITS-1:0] = irq_enable_reg;
+    end
+    if (hit_maint_ctrl) begin
+      read_data[MAINT_CTRL_FLUSH] = maint_flush_reg;
+      read_data[MAINT_CTRL_RANGE] = maint_range_reg;
+    end
+    if (hit_maint_status) begin
+      read_data[2:0] = {maint_wr_err_reg, maint_done_reg, maint_busy_reg};
+    end
+    if (hit_maint_sets) begin
+      read_data = {maint_last_set_reg, maint_first_set_reg};
+    end
+    if (hit_maint_ways) begin
+      read_data = {maint_filter_ways_reg, maint_llc_ways_reg};
+    end
+    if (hit_maint_start_lo) begin
+      read_data = maint_first_line_reg[31:0];
+    end
+    if (hit_maint_start_hi) begin
+      read_data[LINE_HI_W-1:0] = maint_first_line_reg[`HYL_LINE_W-1:32];
+    end
+    if (hit_maint_end_lo) begin
+      read_data = maint_last_line_reg[31:0];
+    end
+    if (hit_maint_end_hi) begin
+      read_data[LINE_HI_W-1:0] = maint_last_line_reg[`HYL_LINE_W-1:32];
     end
     if (hit_mem_wr_err) begin
       read_data[COUNT_W-1:0] = mem_wr_err_count_reg;

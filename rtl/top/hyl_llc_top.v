@@ -217,6 +217,19 @@ module hyl_llc_top #(
   wire [NS*ECC_ROW_W-1:0] slice_ecc_err_row;
   wire [NS-1:0] slice_mem_wr_err;
 
+  // Maintenance broadcast and per-slice completion
+  localparam FILTER_WAYS = 12;
+  wire maint_start;
+  wire maint_flush;
+  wire maint_range;
+  wire [SET_W-1:0] maint_first_set;
+  wire [SET_W-1:0] maint_last_set;
+  wire [`HYL_WAYS-1:0] maint_llc_ways;
+  wire [FILTER_WAYS-1:0] maint_filter_ways;
+  wire [`HYL_LINE_W-1:0] maint_first_line;
+  wire [`HYL_LINE_W-1:0] maint_last_line;
+  wire [NS-1:0] slice_maint_done;
+
   genvar i;
   genvar p;
 
@@ -463,28 +476,58 @@ module hyl_llc_top #(
       .s_ddat_credit(io_ddat_credit)
   );
 
+  // The slices do not take the maintenance broadcast yet and never report
+  // done, so a started operation stays busy until the walkers are connected.
+  assign slice_maint_done = {NS{1'b0}};
+  wire unused_maint = &{
+    1'b0,
+    maint_start,
+    maint_flush,
+    maint_range,
+    maint_first_set,
+    maint_last_set,
+    maint_llc_ways,
+    maint_filter_ways,
+    maint_first_line,
+    maint_last_line
+  };
+
   // Configuration registers
-  hyl_apb_regs u_apb_regs (
-      .clk            (clk),
-      .rst            (rst),
-      .s_apb_psel     (s_apb_psel),
-      .s_apb_penable  (s_apb_penable),
-      .s_apb_pwrite   (s_apb_pwrite),
-      .s_apb_paddr    (s_apb_paddr),
-      .s_apb_pwdata   (s_apb_pwdata),
-      .s_apb_prdata   (s_apb_prdata),
-      .s_apb_pready   (s_apb_pready),
-      .s_apb_pslverr  (s_apb_pslverr),
-      .irq            (irq),
-      .cfg_cos_masks  (cfg_cos_masks),
-      .cfg_io_mask    (cfg_io_mask),
-      .cfg_repl_mode  (cfg_repl_mode),
-      .cfg_mask_update(cfg_mask_update),
-      .evt            (slice_evt),
-      .ecc_err_valid  (slice_ecc_err_valid),
-      .ecc_err_bank   (slice_ecc_err_bank),
-      .ecc_err_row    (slice_ecc_err_row),
-      .mem_wr_err     (slice_mem_wr_err)
+  hyl_apb_regs #(
+      .INCLUSIVE  (INCLUSIVE),
+      .SET_W      (SET_W),
+      .FILTER_WAYS(FILTER_WAYS)
+  ) u_apb_regs (
+      .clk              (clk),
+      .rst              (rst),
+      .s_apb_psel       (s_apb_psel),
+      .s_apb_penable    (s_apb_penable),
+      .s_apb_pwrite     (s_apb_pwrite),
+      .s_apb_paddr      (s_apb_paddr),
+      .s_apb_pwdata     (s_apb_pwdata),
+      .s_apb_prdata     (s_apb_prdata),
+      .s_apb_pready     (s_apb_pready),
+      .s_apb_pslverr    (s_apb_pslverr),
+      .irq              (irq),
+      .cfg_cos_masks    (cfg_cos_masks),
+      .cfg_io_mask      (cfg_io_mask),
+      .cfg_repl_mode    (cfg_repl_mode),
+      .cfg_mask_update  (cfg_mask_update),
+      .evt              (slice_evt),
+      .ecc_err_valid    (slice_ecc_err_valid),
+      .ecc_err_bank     (slice_ecc_err_bank),
+      .ecc_err_row      (slice_ecc_err_row),
+      .mem_wr_err       (slice_mem_wr_err),
+      .maint_start      (maint_start),
+      .maint_flush      (maint_flush),
+      .maint_range      (maint_range),
+      .maint_first_set  (maint_first_set),
+      .maint_last_set   (maint_last_set),
+      .maint_llc_ways   (maint_llc_ways),
+      .maint_filter_ways(maint_filter_ways),
+      .maint_first_line (maint_first_line),
+      .maint_last_line  (maint_last_line),
+      .maint_done       (slice_maint_done)
   );
 
 endmodule
