@@ -4,6 +4,7 @@ rtl/slice/hyl_coh_engine.v
 rtl/slice/hyl_tag_arb.v
 rtl/slice/hyl_filter_ctl.v
 rtl/slice/hyl_victim_writer.v
+rtl/slice/hyl_maint_walker.v
 rtl/slice/hyl_filter_pipe.v
 -f rtl/slice/filter.f
 rtl/slice/hyl_tag_pipe.v

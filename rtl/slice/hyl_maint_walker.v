@@ -1,0 +1,275 @@
+`include "hyl_defs.vh"
+
+// Maintenance walker of one slice. A cursor steps over the walked ways and
+// sets, filter ways before LLC ways and every set of one way before the next
+// way, and each visit is one read-only scan pass through the tag pipeline. A
+// valid line that the operation selects goes to the tracker as a clean or
+// flush transaction, with at most MAX_TXNS in flight. A result that cannot be
+// used (a locked way, or no room for its transaction) moves the cursor back to
+// its own visit and drops the results behind it, so every visit completes once
+// and in order. Once the walk is over and its transactions have retired, the
+// memory handler's fence waits out the writes issued so far, and then the
+// walker pulses done.
+module hyl_maint_walker #(
+    parameter INCLUSIVE = 1,
+    parameter SET_W = `HYL_SET_W,
+    parameter FILTER_WAYS = 12,
+    parameter MAX_TXNS = 4,
+    parameter MAX_SCANS = 8,
+    parameter BACKOFF = 16
+) (
+    input wire clk,
+    input wire rst,
+    input wire init_done,
+
+    // Operation from the register block, stable while it runs
+    input  wire                   maint_start,
+    input  wire                   maint_flush,
+    input  wire                   maint_range,
+    input  wire [      SET_W-1:0] maint_first_set,
+    input  wire [      SET_W-1:0] maint_last_set,
+    input  wire [  `HYL_WAYS-1:0] maint_llc_ways,
+    input  wire [FILTER_WAYS-1:0] maint_filter_ways,
+    input  wire [`HYL_LINE_W-1:0] maint_first_line,
+    input  wire [`HYL_LINE_W-1:0] maint_last_line,
+    output wire                   maint_done,
+
+    // Scan passes, answered in grant order
+    output wire                   m_scan_valid,
+    input  wire                   m_scan_ready,
+    output wire [      SET_W-1:0] m_scan_set,
+    output wire [ `HYL_WAY_W-1:0] m_scan_way,
+    output wire                   m_scan_filter,
+    input  wire                   s_scan_rsp_valid,
+    input  wire [      SET_W-1:0] s_scan_rsp_set,
+    input  wire [ `HYL_WAY_W-1:0] s_scan_rsp_way,
+    input  wire                   s_scan_rsp_filter,
+    input  wire                   s_scan_rsp_hit,
+    input  wire                   s_scan_rsp_locked,
+    input  wire [`HYL_LINE_W-1:0] s_scan_rsp_line,
+
+    // Transactions into the tracker
+    output wire                   m_maint_valid,
+    input  wire                   m_maint_ready,
+    output wire [`HYL_LINE_W-1:0] m_maint_line,
+    output wire                   m_maint_flush,
+    input  wire                   s_maint_retire,
+
+    // Memory write fence
+    output wire m_fence_start,
+    input  wire s_fence_done
+);
+
+  localparam WAYS = `HYL_WAYS;
+  localparam WAY_W = `HYL_WAY_W;
+  localparam SCAN_COUNT_W = $clog2(MAX_SCANS + 1);
+  localparam TXN_COUNT_W = $clog2(MAX_TXNS + 1);
+  localparam BACKOFF_W = $clog2(BACKOFF + 1);
+
+  localparam [1:0] STATE_IDLE = 2'd0;
+  localparam [1:0] STATE_WALK = 2'd1;
+  localparam [1:0] STATE_FENCE = 2'd2;
+
+  localparam [WAYS-1:0] FILTER_ALL = {{(WAYS - FILTER_WAYS) {1'b0}}, {FILTER_WAYS{1'b1}}};
+  localparam [SCAN_COUNT_W-1:0] SCAN_LIMIT = MAX_SCANS;
+  localparam [TXN_COUNT_W:0] TXN_LIMIT = MAX_TXNS;
+  localparam [BACKOFF_W-1:0] BACKOFF_START = BACKOFF;
+
+  // Lowest way of a mask at or above a given way, with a found flag on top
+  function [WAY_W:0] first_way_from;
+    input [WAYS-1:0] mask;
+    input [WAY_W:0] from;
+    integer k;
+    begin
+      first_way_from = {(WAY_W + 1) {1'b0}};
+      for (k = WAYS - 1; k >= 0; k = k - 1) begin
+        if (mask[k] && (k >= from)) begin
+          first_way_from = {1'b1, k[WAY_W-1:0]};
+        end
+      end
+    end
+  endfunction
+
+  reg [1:0] state_reg;
+  reg cursor_filter_reg;
+  reg [WAY_W-1:0] cursor_way_reg;
+  reg [SET_W-1:0] cursor_set_reg;
+  reg cursor_end_reg;
+  reg [SCAN_COUNT_W-1:0] scans_reg;
+  reg [SCAN_COUNT_W-1:0] discard_reg;
+  reg [TXN_COUNT_W-1:0] txns_reg;
+  reg [BACKOFF_W-1:0] backoff_reg;
+  reg request_valid_reg;
+  reg [`HYL_LINE_W-1:0] request_line_reg;
+  reg fence_start_reg;
+  reg done_reg;
+
+  // Walked ways and sets
+  wire [WAYS-1:0] llc_ways = maint_range ? {WAYS{1'b1}} : maint_llc_ways;
+  wire [WAYS-1:0] filter_ways = (INCLUSIVE != 0) ? {WAYS{1'b0}} :
+      (maint_range ? FILTER_ALL : {{(WAYS - FILTER_WAYS) {1'b0}}, maint_filter_ways});
+  wire [SET_W-1:0] first_set = maint_range ? {SET_W{1'b0}} : maint_first_set;
+  wire [SET_W-1:0] last_set = maint_range ? {SET_W{1'b1}} : maint_last_set;
+
+  // Cursor steps
+  wire [WAY_W:0] first_llc = first_way_from(llc_ways, {(WAY_W + 1) {1'b0}});
+  wire [WAY_W:0] first_filter = first_way_from(filter_ways, {(WAY_W + 1) {1'b0}});
+  wire [WAY_W:0] next_way = first_way_from(
+      cursor_filter_reg ? filter_ways : llc_ways, {1'b0, cursor_way_reg} + 1'b1
+  );
+
+  reg step_filter;
+  reg [WAY_W-1:0] step_way;
+  reg [SET_W-1:0] step_set;
+  reg step_end;
+
+  always @(*) begin
+    step_filter = cursor_filter_reg;
+    step_way = cursor_way_reg;
+    step_set = cursor_set_reg + 1'b1;
+    step_end = 1'b0;
+    if (cursor_set_reg == last_set) begin
+      step_set = first_set;
+      if (next_way[WAY_W]) begin
+        step_way = next_way[WAY_W-1:0];
+      end else if (cursor_filter_reg && first_llc[WAY_W]) begin
+        step_filter = 1'b0;
+        step_way = first_llc[WAY_W-1:0];
+      end else begin
+        step_end = 1'b1;
+      end
+    end
+  end
+
+  // Scan results
+  wire txn_room = ({1'b0, txns_reg} + {{TXN_COUNT_W{1'b0}}, request_valid_reg}) < TXN_LIMIT;
+  wire request_free = !request_valid_reg || m_maint_ready;
+  wire result_live = s_scan_rsp_valid && (discard_reg == {SCAN_COUNT_W{1'b0}});
+  wire in_range = (s_scan_rsp_line >= maint_first_line) && (s_scan_rsp_line <= maint_last_line);
+  wire selected = result_live && s_scan_rsp_hit && !s_scan_rsp_locked && (!maint_range || in_range);
+  wire issue = selected && request_free && txn_room;
+  wire back_locked = result_live && s_scan_rsp_locked;
+  wire back_full = selected && !(request_free && txn_room);
+  wire rollback = back_locked || back_full;
+
+  // A visit is complete when its result is used, read by the checker and the unit test
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire visit_valid = result_live && !rollback;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire scan_grant = m_scan_valid && m_scan_ready;
+  wire request_taken = request_valid_reg && m_maint_ready;
+  wire [SCAN_COUNT_W-1:0] scans_next = scans_reg + {{(SCAN_COUNT_W - 1) {1'b0}}, scan_grant} -
+      {{(SCAN_COUNT_W - 1) {1'b0}}, s_scan_rsp_valid};
+
+  wire walk_over = (state_reg == STATE_WALK) && cursor_end_reg &&
+      (scans_reg == {SCAN_COUNT_W{1'b0}}) && !request_valid_reg &&
+      (txns_reg == {TXN_COUNT_W{1'b0}});
+
+  always @(posedge clk) begin
+    if (rst) begin
+      state_reg         <= STATE_IDLE;
+      cursor_filter_reg <= 1'b0;
+      cursor_way_reg    <= {WAY_W{1'b0}};
+      cursor_set_reg    <= {SET_W{1'b0}};
+      cursor_end_reg    <= 1'b1;
+      scans_reg         <= {SCAN_COUNT_W{1'b0}};
+      discard_reg       <= {SCAN_COUNT_W{1'b0}};
+      txns_reg          <= {TXN_COUNT_W{1'b0}};
+      backoff_reg       <= {BACKOFF_W{1'b0}};
+      request_valid_reg <= 1'b0;
+      fence_start_reg   <= 1'b0;
+      done_reg          <= 1'b0;
+    end else begin
+      fence_start_reg <= 1'b0;
+      done_reg        <= 1'b0;
+
+      // Operation state
+      case (state_reg)
+        STATE_IDLE: begin
+          if (maint_start) begin
+            state_reg <= STATE_WALK;
+          end
+        end
+        STATE_WALK: begin
+          if (walk_over) begin
+            state_reg       <= STATE_FENCE;
+            fence_start_reg <= 1'b1;
+          end
+        end
+        STATE_FENCE: begin
+          if (s_fence_done) begin
+            state_reg <= STATE_IDLE;
+            done_reg  <= 1'b1;
+          end
+        end
+        default: begin
+          state_reg <= STATE_IDLE;
+        end
+      endcase
+
+      // Cursor
+      if (maint_start && (state_reg == STATE_IDLE)) begin
+        cursor_filter_reg <= first_filter[WAY_W];
+        cursor_way_reg    <= first_filter[WAY_W] ? first_filter[WAY_W-1:0] :
+            first_llc[WAY_W-1:0];
+        cursor_set_reg    <= first_set;
+        cursor_end_reg    <= !first_filter[WAY_W] && !first_llc[WAY_W];
+      end else if (rollback) begin
+        cursor_filter_reg <= s_scan_rsp_filter;
+        cursor_way_reg    <= s_scan_rsp_way;
+        cursor_set_reg    <= s_scan_rsp_set;
+        cursor_end_reg    <= 1'b0;
+      end else if (scan_grant) begin
+        cursor_filter_reg <= step_filter;
+        cursor_way_reg    <= step_way;
+        cursor_set_reg    <= step_set;
+        cursor_end_reg    <= step_end;
+      end
+
+      // Scans in flight, and those issued past a rolled-back visit
+      scans_reg <= scans_next;
+      if (rollback) begin
+        discard_reg <= scans_next;
+      end else if (s_scan_rsp_valid && (discard_reg != {SCAN_COUNT_W{1'b0}})) begin
+        discard_reg <= discard_reg - 1'b1;
+      end
+
+      // A locked way is tried again after a pause
+      if (back_locked) begin
+        backoff_reg <= BACKOFF_START;
+      end else if (backoff_reg != {BACKOFF_W{1'b0}}) begin
+        backoff_reg <= backoff_reg - 1'b1;
+      end
+
+      // Transactions
+      if (issue) begin
+        request_valid_reg <= 1'b1;
+      end else if (request_taken) begin
+        request_valid_reg <= 1'b0;
+      end
+      txns_reg <= txns_reg + {{(TXN_COUNT_W - 1) {1'b0}}, request_taken} -
+          {{(TXN_COUNT_W - 1) {1'b0}}, s_maint_retire};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (issue) begin
+      request_line_reg <= s_scan_rsp_line;
+    end
+  end
+
+  assign m_scan_valid = (state_reg == STATE_WALK) && init_done && !cursor_end_reg &&
+      (scans_reg < SCAN_LIMIT) && (backoff_reg == {BACKOFF_W{1'b0}}) && txn_room;
+  assign m_scan_set = cursor_set_reg;
+  assign m_scan_way = cursor_way_reg;
+  assign m_scan_filter = cursor_filter_reg;
+
+  assign m_maint_valid = request_valid_reg;
+  assign m_maint_line = request_line_reg;
+  assign m_maint_flush = maint_flush;
+
+  assign m_fence_start = fence_start_reg;
+  assign maint_done = done_reg;
+
+endmodule
