@@ -827,8 +827,8 @@ finishes without visiting a line.
 An accepted start stores OP and MODE, sets BUSY and clears DONE and WR_ERR,
 all visible from the cycle after its access phase. When the operation
 finishes, BUSY clears and DONE and IRQ_STATUS.MAINT_DONE are set in the same
-cycle. A memory write error in any slice while BUSY is set, including the
-cycle in which the operation finishes, sets WR_ERR. The error is also counted
+cycle. A memory write error in any slice in a cycle in which BUSY reads 1
+sets WR_ERR. The error is also counted
 in MEM_WR_ERR_COUNT and sets IRQ_STATUS.MEM_WR_ERR as usual. An error in the
 cycle of a write that clears WR_ERR keeps the bit set. Clearing DONE does not
 clear IRQ_STATUS.MAINT_DONE, nor the other way round.
