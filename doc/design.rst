@@ -406,6 +406,167 @@ and both are steered by the top two ID bits. The read ID is {slice within the
 port, entry} and the write ID is {slice within the port, pending-write
 index}.
 
+Maintenance
+~~~~~~~~~~~
+
+Each slice gets one ``hyl_maint_walker``. The register block broadcasts an
+operation to all eight walkers with a one-cycle ``maint_start`` and keeps the
+operands in its own registers, which cannot be written while the operation
+runs. Each walker walks its own slice and pulses ``maint_done`` once, and the
+register block sets DONE when it has collected all eight pulses.
+
+The walker steps a cursor over (array, way, set). In the non-inclusive build
+it takes the filter ways first, then the LLC ways, and for each way it runs
+through all walked sets. Consecutive visits therefore land in consecutive
+sets, which are in different banks, and once more than four sets are walked
+the same-set rule lets a new visit into the pipeline in nearly every cycle. Putting
+the filter ways first matters. A line can move from the filter into the LLC
+(a WriteBack that allocates) during the walk, but never the other way round
+with dirty data, so a line that leaves its filter way before the visit is
+still met in its LLC way later.
+
+Each visit is a read-only scan pass. The result comes back in grant order
+with the way's valid bit, its lock bit and its line address. A valid, unlocked
+line that the operation selects is loaded into the walker's request register
+and offered to the tracker. A result that cannot be used moves the cursor back
+to its own visit and drops every result still in flight behind it, which the
+walker counts in ``discard_reg``. That happens for two reasons:
+
+- The way is locked. The walker also pauses for 16 cycles, so that a way
+  held for a long time (a miss waiting for memory) does not fill the pipeline
+  with scans.
+- The request register is busy or four transactions are in flight. The
+  cursor then waits until a transaction retires.
+
+This keeps the walker free of any store of pending lines. Every visit is
+completed exactly once and in cursor order, so the walk needs no record of
+what it has seen. The rescans cost only pipeline cycles that nothing else
+wanted.
+
+A walker is done when its cursor has passed the last visit, no scan is in
+flight, the request register is empty and all of its transactions have
+retired. It then starts the memory handler's fence and pulses
+``maint_done`` in the cycle after the fence reports.
+
+=================  ======  ==========  ============================================
+Port               Dir     Width       Meaning
+=================  ======  ==========  ============================================
+init_done          in      1           Slice initialized, scans are held until then
+maint_start        in      1           One-cycle start of an operation
+maint_flush        in      1           1 flush, 0 clean, stable while busy
+maint_range        in      1           1 by range, 0 by set and way
+maint_first_set    in      SET_W       First walked set (set and way)
+maint_last_set     in      SET_W       Last walked set (set and way)
+maint_llc_ways     in      16          Walked LLC ways (set and way)
+maint_filter_ways  in      12          Walked filter ways (set and way)
+maint_first_line   in      42          First line of the range
+maint_last_line    in      42          Last line of the range
+maint_done         out     1           One-cycle pulse, this slice has finished
+m_scan_valid       out     1           Scan pass wanted, a request level like an
+                                       entry's ``req_want``
+m_scan_ready       in      1           The pass arbiter grants the scan this cycle
+m_scan_set         out     SET_W       Set of the visit
+m_scan_way         out     4           Way of the visit
+m_scan_filter      out     1           1 for a filter way, 0 for an LLC way
+s_scan_rsp_valid   in      1           Result of the oldest granted scan
+s_scan_rsp_set     in      SET_W       Its set, way and array, echoed
+s_scan_rsp_way     in      4
+s_scan_rsp_filter  in      1
+s_scan_rsp_hit     in      1           LLC way valid, or filter vector not empty
+s_scan_rsp_locked  in      1           The way is held by a tracker entry
+s_scan_rsp_line    in      42          Line held by the way, when hit
+m_maint_valid      out     1           Maintenance transaction offered
+m_maint_ready      in      1           The tracker takes it this cycle
+m_maint_line       out     42          Its line
+m_maint_flush      out     1           1 flush (txn 13), 0 clean (txn 12)
+s_maint_retire     in      1           One maintenance entry retired this cycle
+m_fence_start      out     1           One-cycle start of the memory write fence
+s_fence_done       in      1           One-cycle pulse, the fence has drained
+=================  ======  ==========  ============================================
+
+The walker is built and unit tested (``tb_maint_walker``) but not yet
+instantiated in ``hyl_slice``, and the top level ties every slice's done to
+zero, so a started operation stays busy. The rest of this section gives what
+the other units of the slice must do to connect it.
+
+Scan pass. ``hyl_tag_arb`` gets the walker as requester 40 (pass ID 40) in a
+fourth class below ``REQ``, with pass kind ``SCAN`` (3'd6). ``m_scan_ready``
+is that requester's grant. The scan obeys the same-set and tag-bank rules,
+uses no data bank (``DUSE_NONE``) and is never the subject of a wake event.
+In S1 it reads the tag columns of its bank, and in the non-inclusive build
+the filter row too, and takes its locked bit from the lock mask formed there
+(the LLC lock mask, or the filter lock mask of ``hyl_filter_ctl`` for a
+filter way). In S2 the visited way's entry is selected in place of the
+compare's hit way. In decide the line is rebuilt with ``line_of``, as the
+victim stage does, and the result is registered, so ``s_scan_rsp_valid`` is
+high in the scan's write-stage cycle. A scan does not join a line list, calls
+no action from the coherence engine, writes no tag, replacement or filter
+row, queues no snoop, counts in no event and is not reported on the commit
+hook. Results leave in grant order, at most eight cycles after the grant,
+which is the walker's limit of scans in flight.
+
+Tracker. The walker's request enters the lowest free entry like a fabric
+request, with agent 9 (``HYL_MAINT_AGENT``), the reserved request opcodes
+3'd3 for a clean and 3'd7 for a flush, txid 0 and class 0. Only one of the
+two is taken per cycle. When both are waiting, a turn bit alternates between
+them, so ``s_req_ready`` is low in a cycle in which the maintenance request
+is taken. The entry joins its line's list on arrival, so a core request and
+a maintenance transaction on one line are served in arrival order. The
+commit hook reports txn 12 or 13 for agent 9 and grant none. The entry
+retires after its commit once its writeback buffer entry has been sent or
+cancelled, with no CompAck, and the tracker pulses ``s_maint_retire`` in the
+cycle of the retirement. Retirements are reported one per cycle already, so
+one pulse never stands for two entries.
+
+Coherence engine and filter actions. The rows of the specification
+("Maintenance", "Transactions") become actions of the ``REQ`` and
+``SNPDONE`` passes of an agent-9 entry, in ``hyl_coh_engine`` for the
+inclusive build and ``hyl_filter_actions`` for the other.
+
+- The ``REQ`` pass looks the line up. It holds the LLC way (and the filter
+  way) it finds until it retires, so no fill takes the way while its data is
+  being read. It reserves a writeback buffer entry when the LLC copy is dirty
+  or an exclusive owner is snooped, and parks on ``WB`` otherwise. A clean
+  with an exclusive owner queues SnpOnce to it, and a flush queues SnpInv to
+  every core of the vector. With nothing to snoop it goes on as the
+  ``SNPDONE`` pass would.
+- Dirty snoop data goes straight into the reserved writeback buffer slot, as
+  it does for a victim.
+- The ``SNPDONE`` pass decides. With dirty snoop data, the buffer entry is
+  sent, and a clean of a line in the LLC also writes the data array from
+  that slot and writes the tag with dirty clear. Without it, an LLC dirty
+  copy is read into the buffer slot by a ``VICT`` pass and sent. Otherwise
+  the reservation is cancelled. A clean writes the tag with dirty clear and
+  presence unchanged. A flush writes the LLC way invalid and frees the filter
+  entry. The replacement row is not written.
+- A clean's send must follow the data array write's second buffer read, so
+  that the slot is not reused under it.
+
+Memory handler fence. ``m_fence_start`` takes a snapshot, one bit per
+writeback buffer entry in ``SENT`` (the send of the same cycle included) and
+one bit per valid pending write. When the port takes the write of a marked
+buffer entry, its pending-write entry is marked in turn. A mark clears with
+the write response of its entry. ``s_fence_done`` pulses in the first cycle
+after the start in which no mark is left. Writes sent after the snapshot are
+not waited for, so a stream of victim writes cannot hold the fence off.
+Because the walker starts the fence only after its last transaction has
+retired, and a transaction retires only once its buffer entry is sent, every
+write the walk caused is in the snapshot. A write error raises
+``wr_err_event`` in the cycle of its response, which is at least one cycle
+before the mark clears, so the register block sees the error while BUSY is
+still set.
+
+Slice and top. ``hyl_slice`` takes the ``maint_*`` broadcast as inputs, like
+the ``cfg_*`` signals, and drives ``maint_done``. The top connects them to
+``u_apb_regs`` in place of the tie-off. The walker's checker then goes into
+the testbench file list.
+
+The walker holds about 80 flops (cursor, counters and the request register).
+The non-inclusive slice stood at 7,798 flops in the last synthesis, so the
+walker and the changes above together must stay near 200 flops to keep it
+under the 8,000-flop limit. The walker's figure is counted from the RTL, not
+from synthesis.
+
 Fabric
 ------
 
@@ -485,8 +646,20 @@ which wakes the set waiters of all slices and counts as a wake event for the
 passes in flight. Each slice drives an eight-bit event vector. The per-cycle
 sum over the slices is registered before the 32-bit add, which keeps the
 population count out of the adder path and is why the counts trail by two
-cycles. The maintenance walker of the plan is not built, and its registers
-are reserved.
+cycles.
+
+The maintenance registers drive the walkers directly. The operands stay in
+their registers for the whole operation, because every write to them is
+refused while BUSY is set, so the slices read them without a copy of their
+own. A start is checked against the operands already written: set-and-way
+sets below ``2**SET_W`` and in order, and filter ways the build has, or a
+range whose first line is not above its last. An accepted start raises
+``maint_start`` for one cycle from a register, clears the eight per-slice
+done bits, and sets BUSY. Each ``maint_done`` pulse sets its slice's bit, and
+the cycle in which the last one arrives clears BUSY and sets DONE and
+IRQ_STATUS bit 2 at the next edge. WR_ERR collects ``mem_wr_err`` of every
+slice while BUSY is set. The operand fan-out to eight slices is static during
+a walk, so it can be timed as a multicycle path if it ever needs to be.
 
 Reset and initialization
 ------------------------
@@ -757,8 +930,9 @@ The following parts of the plan are not built.
   connected, but ``cfg_io_mask`` is unused in the slice, an I/O request is
   decided as a ReadUnique from an agent without a presence bit, and IoCommit
   and IoCancel are accepted and dropped.
-- The maintenance walker (``hyl_maint_walker``) does not exist, as the
-  specification states ("Maintenance").
+- The maintenance walker (``hyl_maint_walker``) and its registers exist,
+  but the walker is not connected to the slice, so an operation never
+  finishes (see `Maintenance`_).
 
 What was run
 ------------
