@@ -561,11 +561,13 @@ the ``cfg_*`` signals, and drives ``maint_done``. The top connects them to
 ``u_apb_regs`` in place of the tie-off. The walker's checker then goes into
 the testbench file list.
 
-The walker holds about 80 flops (cursor, counters and the request register).
-The non-inclusive slice stood at 7,798 flops in the last synthesis, so the
+Synthesis of the walker on its own (``make synth-inc`` and
+``make synth-noninc`` with ``TOP=hyl_maint_walker``, its own file list and
+``syn/hyl_slice.sdc``) reported 79 flops in both builds (cursor, counters and
+the request register) and no negative slack against the 2.5 ns clock. The
+non-inclusive slice stood at 7,798 flops in the last full synthesis, so the
 walker and the changes above together must stay near 200 flops to keep it
-under the 8,000-flop limit. The walker's figure is counted from the RTL, not
-from synthesis.
+under the 8,000-flop limit.
 
 Fabric
 ------
