@@ -1,0 +1,4 @@
++incdir+rtl/include
+rtl/cfg/hyl_apb_regs.v
+dv/checkers/hyl_apb_regs_chk.sv
+dv/unit/apb_regs/tb_apb_regs.sv
