@@ -32,6 +32,10 @@ module hyl_mem_handler (
     output wire                   wb_idle,
     output wire                   wr_err_event,
 
+    // Write fence of a maintenance operation
+    input  wire fence_start,
+    output wire fence_done,
+
     // Data buffer
     output wire                       buf_wr_valid,
     input  wire                       buf_wr_ready,
@@ -244,6 +248,40 @@ module hyl_mem_handler (
 
   assign wb_idle = (&wb_free) && !(|pend_valid_reg);
   assign wr_err_event = s_mem_wresp_valid && s_mem_wresp_err;
+
+  // Fence: a snapshot of the sent entries and pending writes. A marked entry
+  // passes its mark to the pending write it becomes, and a mark clears with
+  // the write response.
+  reg fence_active_reg;
+  reg [WB_ENTRIES-1:0] fence_wb_mark_reg;
+  reg [WB_ENTRIES-1:0] fence_wb_mark_next;
+  reg [PEND_ENTRIES-1:0] fence_pend_mark_reg;
+  reg [PEND_ENTRIES-1:0] fence_pend_mark_next;
+
+  always @(*) begin
+    for (i = 0; i < WB_ENTRIES; i = i + 1) begin
+      fence_wb_mark_next[i] = fence_start ? (wb_state_next[i] == WB_SENT) :
+          (fence_wb_mark_reg[i] && (wb_state_next[i] == WB_SENT));
+    end
+    fence_pend_mark_next = fence_start ? pend_valid_next : (fence_pend_mark_reg & pend_valid_next);
+    if (!fence_start && wr_accept && fence_wb_mark_reg[order_head]) begin
+      fence_pend_mark_next[pend_first_free] = 1'b1;
+    end
+  end
+
+  assign fence_done = fence_active_reg && !(|fence_wb_mark_reg) && !(|fence_pend_mark_reg);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      fence_active_reg    <= 1'b0;
+      fence_wb_mark_reg   <= {WB_ENTRIES{1'b0}};
+      fence_pend_mark_reg <= {PEND_ENTRIES{1'b0}};
+    end else begin
+      fence_active_reg    <= fence_start || (fence_active_reg && !fence_done);
+      fence_wb_mark_reg   <= fence_wb_mark_next;
+      fence_pend_mark_reg <= fence_pend_mark_next;
+    end
+  end
 
   // Read-after-write hazard
   reg [WB_ENTRIES-1:0] rd_wb_match;

@@ -101,6 +101,8 @@ module tb_mem_handler;
           .wb_cancel_index  (wb_cancel_index[g]),
           .wb_idle          (wb_idle[g]),
           .wr_err_event     (wr_err_event[g]),
+          .fence_start      (1'b0),
+          .fence_done       (),
           .buf_wr_valid     (buf_wr_valid[g]),
           .buf_wr_ready     (buf_wr_ready[g]),
           .buf_wr_slot      (buf_wr_slot[g]),
