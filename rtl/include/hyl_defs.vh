@@ -110,6 +110,8 @@
 `define HYL_TXN_MAINT_CLEAN 4'd12
 `define HYL_TXN_MAINT_FLUSH 4'd13
 `define HYL_MAINT_AGENT 4'd9
+`define HYL_REQ_MAINT_CLEAN 3'd3
+`define HYL_REQ_MAINT_FLUSH 3'd7
 
 // Request flit: {cos, txid, line, opcode}
 `define HYL_REQ_W 53
@@ -199,6 +201,7 @@
 `define HYL_PASS_FILL 3'd3
 `define HYL_PASS_VICT 3'd4
 `define HYL_PASS_FIX 3'd5
+`define HYL_PASS_SCAN 3'd6
 `define HYL_DUSE_W 2
 `define HYL_DUSE_NONE 2'd0
 `define HYL_DUSE_READ 2'd1

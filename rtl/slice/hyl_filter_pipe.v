@@ -43,6 +43,13 @@ module hyl_filter_pipe #(
     output wire                                       s2_use_held,
     output wire [                     `HYL_WAY_W-1:0] s2_pass_way,
 
+    // Maintenance scan of one filter way
+    input  wire [       `HYL_WAY_W-1:0] s1_scan_way,
+    input  wire [       `HYL_WAY_W-1:0] s2_scan_way,
+    output wire [`HYL_LINE_W-SET_W-4:0] s2_scan_tag,
+    output wire                         s2_scan_hit,
+    output wire                         s2_scan_locked,
+
     // Decide
     input  wire                         d_valid,
     input  wire [        `HYL_ID_W-1:0] d_id,
@@ -155,6 +162,7 @@ module hyl_filter_pipe #(
   reg s2_held_reg;
   reg s2_use_victim_way_reg;
   reg s2_writer_read_reg;
+  reg s2_scan_locked_reg;
   reg [1:0] d_state_reg;
   reg [SF_WAY_W-1:0] d_table_way_reg;
   reg d_busy_reg;
@@ -297,6 +305,11 @@ module hyl_filter_pipe #(
     end
   end
 
+  // The visited filter way of a scan
+  assign s2_scan_tag = sf_row_tag[s2_scan_way*TAG_W+:TAG_W];
+  assign s2_scan_hit = sf_row_valid[s2_scan_way[SF_WAY_W-1:0]];
+  assign s2_scan_locked = s2_scan_locked_reg;
+
   wire [15:0] s2_row_excl = {{(16 - SF_WAYS) {1'b0}}, sf_row_excl};
   wire s2_own_in_llc = s2_in_llc[s2_table_way_reg];
   wire [`HYL_WAY_W-1:0] s2_own_llc_way = s2_llc_way[s2_table_way_reg*`HYL_WAY_W+:`HYL_WAY_W];
@@ -321,6 +334,7 @@ module hyl_filter_pipe #(
     s2_held_reg <= s1_held;
     s2_use_victim_way_reg <= s1_use_victim_way;
     s2_writer_read_reg <= s1_writer_read_reg;
+    s2_scan_locked_reg <= s1_sf_locked[s1_scan_way[SF_WAY_W-1:0]];
 
     d_state_reg <= s2_state_reg;
     d_table_way_reg <= s2_table_way_reg;

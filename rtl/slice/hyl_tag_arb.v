@@ -7,7 +7,8 @@
 // of the pass now in decide, or while its data bank is reserved in the cycles
 // it would need. A read is commanded from decide (three cycles after
 // arbitration) and a write from the write stage (four cycles after), and each
-// holds its bank for the two cycles after its command.
+// holds its bank for the two cycles after its command. The maintenance
+// walker's scans (pass ID NUM_REQ) come last of all and use no data bank.
 module hyl_tag_arb #(
     parameter NUM_REQ = 40,
     parameter SET_W   = `HYL_SET_W
@@ -20,6 +21,11 @@ module hyl_tag_arb #(
     input wire [          2*NUM_REQ-1:0] req_class,
     input wire [`HYL_DUSE_W*NUM_REQ-1:0] req_duse,
     input wire [      SET_W*NUM_REQ-1:0] req_set,
+
+    // Maintenance scan
+    input  wire             scan_want,
+    input  wire [SET_W-1:0] scan_set,
+    output wire             scan_grant,
 
     // Sets in flight (S1, S2, decide, write) and the decide stage's bank
     input wire [        3:0] flight_valid,
@@ -78,6 +84,16 @@ module hyl_tag_arb #(
           !data_bank_busy && !command_busy;
     end
   endgenerate
+
+  // Scans obey the same-set and tag-bank rules only
+  wire [3:0] scan_set_match;
+  generate
+    for (f = 0; f < 4; f = f + 1) begin : g_scan_flight
+      assign scan_set_match[f] = flight_valid[f] && (flight_set[f*SET_W+:SET_W] == scan_set);
+    end
+  endgenerate
+  wire scan_eligible = enable && scan_want && !(|scan_set_match) &&
+      !(decide_valid && (decide_bank == scan_set[1:0]));
 
   // Classes by priority
   reg [NUM_REQ-1:0] class_req  [0:2];
@@ -145,10 +161,13 @@ module hyl_tag_arb #(
 
   assign grant = class_take[0] ? class_grant[0] : class_take[1] ? class_grant[1] :
       class_take[2] ? class_grant[2] : {NUM_REQ{1'b0}};
-  assign grant_valid = |class_any;
+  assign scan_grant = scan_eligible && !(|class_any);
+  assign grant_valid = (|class_any) || scan_grant;
+
+  localparam [`HYL_ID_W-1:0] SCAN_ID = NUM_REQ;
 
   always @(*) begin
-    grant_id = {`HYL_ID_W{1'b0}};
+    grant_id = scan_grant ? SCAN_ID : {`HYL_ID_W{1'b0}};
     for (req = 0; req < NUM_REQ; req = req + 1) begin
       if (grant[req]) begin
         grant_id = req[`HYL_ID_W-1:0];

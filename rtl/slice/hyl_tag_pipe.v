@@ -8,7 +8,9 @@
 // Every grant is reported four cycles after the write stage, when a data read
 // commanded from decide has its error status. The non-inclusive build looks
 // up the snoop filter beside the tags, and the filter side keeps the lock
-// masks of both arrays up to date for the passes of its build.
+// masks of both arrays up to date for the passes of its build. The
+// maintenance walker's scans come last in arbitration and only read: a scan
+// returns one way's valid bit, lock bit and line from its write stage.
 module hyl_tag_pipe #(
     parameter INCLUSIVE = 1,
     parameter SLICE_ID = 0,
@@ -30,6 +32,20 @@ module hyl_tag_pipe #(
     input  wire [              39:0] req_set_member,
     input  wire [              31:0] ent_holds,
     input  wire [ `HYL_WAY_W*32-1:0] ent_way,
+
+    // Maintenance scans and their results in grant order
+    input  wire                   s_scan_valid,
+    output wire                   s_scan_ready,
+    input  wire [      SET_W-1:0] s_scan_set,
+    input  wire [ `HYL_WAY_W-1:0] s_scan_way,
+    input  wire                   s_scan_filter,
+    output wire                   m_scan_rsp_valid,
+    output wire [      SET_W-1:0] m_scan_rsp_set,
+    output wire [ `HYL_WAY_W-1:0] m_scan_rsp_way,
+    output wire                   m_scan_rsp_filter,
+    output wire                   m_scan_rsp_hit,
+    output wire                   m_scan_rsp_locked,
+    output wire [`HYL_LINE_W-1:0] m_scan_rsp_line,
 
     // Pass in the first SRAM cycle and the tracker's view of its entry
     output wire                    s1_valid,
@@ -146,6 +162,7 @@ module hyl_tag_pipe #(
     output wire                   w_need_wb,
     output wire                   w_need_snpq,
     output wire                   w_mem_read,
+    output wire                   w_maint,
     input  wire                   w_hold,
 
     // Own snoops from the write stage, back-invalidations from the victim stage
@@ -256,6 +273,10 @@ module hyl_tag_pipe #(
   localparam [1:0] WAY_PASS = 2'd0;
   localparam [1:0] WAY_VICTIM = 2'd1;
   localparam [1:0] WAY_HELD = 2'd2;
+
+  // A scan carries its way and array above the set in the line registers
+  localparam SCAN_WAY_LSB = SET_W;
+  localparam SCAN_FILTER_BIT = SET_W + `HYL_WAY_W;
 
   // Tag entry fields
   localparam F_VALID = TAG_W;
@@ -406,6 +427,13 @@ module hyl_tag_pipe #(
   reg [`HYL_NUM_CORES-1:0] w_commit_cv_reg;
   reg w_commit_excl_reg;
   reg w_commit_dirty_reg;
+  reg w_maint_reg;
+  reg [`HYL_WB_W-1:0] w_wb_index_reg;
+  reg w_scan_reg;
+  reg w_scan_hit_reg;
+  reg w_scan_locked_reg;
+  reg [`HYL_WAY_W-1:0] w_scan_way_reg;
+  reg w_scan_filter_reg;
 
   reg v_valid_reg;
   reg v_filter_reg;
@@ -428,6 +456,9 @@ module hyl_tag_pipe #(
   wire [`HYL_WAY_W-1:0] s2_pass_way;
   wire [TAG_W-1:0] sf_reread_early_tag;
   wire [`HYL_NUM_CORES-1:0] sf_reread_early_vector;
+  wire [TAG_W-1:0] s2_sf_scan_tag;
+  wire s2_sf_scan_hit;
+  wire s2_sf_scan_locked;
 
   // Wake events on the set of each stage
   wire evt_s1 = mask_update || (rel_valid && (rel_set == s1_line_reg[SET_W-1:0]));
@@ -441,6 +472,7 @@ module hyl_tag_pipe #(
   wire arb_valid;
   wire [39:0] arb_grant_vec;
   wire [`HYL_ID_W-1:0] arb_id;
+  wire scan_grant;
 
   hyl_tag_arb #(
       .NUM_REQ(40),
@@ -453,7 +485,10 @@ module hyl_tag_pipe #(
       .req_class(req_class),
       .req_duse(arb_duse),
       .req_set(req_sets),
-      .flight_valid({w_valid_reg, d_valid_reg, s2_valid_reg, s1_valid_reg}),
+      .scan_want(s_scan_valid),
+      .scan_set(s_scan_set),
+      .scan_grant(scan_grant),
+      .flight_valid({w_valid_reg || w_scan_reg, d_valid_reg, s2_valid_reg, s1_valid_reg}),
       .flight_set({
         w_line_reg[SET_W-1:0], d_line_reg[SET_W-1:0], s2_line_reg[SET_W-1:0], s1_line_reg[SET_W-1:0]
       }),
@@ -466,6 +501,7 @@ module hyl_tag_pipe #(
   );
 
   assign arb_grant = arb_grant_vec;
+  assign s_scan_ready = scan_grant;
 
   reg [`HYL_LINE_W-1:0] arb_line;
   reg [`HYL_PASS_W-1:0] arb_kind;
@@ -481,6 +517,12 @@ module hyl_tag_pipe #(
   always @(*) begin
     arb_line = {`HYL_LINE_W{1'b0}};
     arb_kind = `HYL_PASS_REQ;
+    if (scan_grant) begin
+      arb_line[SET_W-1:0] = s_scan_set;
+      arb_line[SCAN_WAY_LSB+:`HYL_WAY_W] = s_scan_way;
+      arb_line[SCAN_FILTER_BIT] = s_scan_filter && (INCLUSIVE == 0);
+      arb_kind = `HYL_PASS_SCAN;
+    end
     for (req = 0; req < 40; req = req + 1) begin
       if (arb_grant_vec[req]) begin
         arb_line = arb_line | req_line[req*`HYL_LINE_W+:`HYL_LINE_W];
@@ -515,7 +557,9 @@ module hyl_tag_pipe #(
 
   wire [`HYL_WAYS-1:0] s1_allowed = cfg_cos_masks[s1_cos*`HYL_WAYS+:`HYL_WAYS];
 
-  assign s1_valid = s1_valid_reg;
+  // Scans are not the tracker's passes
+  wire s1_scan = s1_kind_reg == `HYL_PASS_SCAN;
+  assign s1_valid = s1_valid_reg && !s1_scan;
   assign s1_id    = s1_id_reg;
   assign s1_line  = s1_line_reg;
 
@@ -566,8 +610,18 @@ module hyl_tag_pipe #(
   wire s2_hit = |s2_hits;
   wire s2_use_held;
   wire [`HYL_WAYS-1:0] s2_locked = s2_locked_reg | s2_extra_locked;
-  wire [`HYL_WAY_W-1:0] s2_sel_way = s2_use_held ? s2_pass_way : s2_hit_way;
-  wire [TAG_ENTRY_W-1:0] s2_sel_entry = s2_row[s2_sel_way*TAG_ENTRY_W+:TAG_ENTRY_W];
+
+  // A scan selects its visited way, and a filter scan brings the filter
+  // entry's tag and valid bit in the LLC entry's place
+  wire s2_scan = s2_kind_reg == `HYL_PASS_SCAN;
+  wire [`HYL_WAY_W-1:0] s2_scan_way = s2_line_reg[SCAN_WAY_LSB+:`HYL_WAY_W];
+  wire s2_filter_scan = s2_scan && s2_line_reg[SCAN_FILTER_BIT];
+  wire [`HYL_WAY_W-1:0] s2_sel_way = s2_scan ? s2_scan_way : s2_use_held ? s2_pass_way : s2_hit_way;
+  wire [TAG_ENTRY_W-1:0] s2_way_entry = s2_row[s2_sel_way*TAG_ENTRY_W+:TAG_ENTRY_W];
+  wire [TAG_ENTRY_W-1:0] s2_sel_entry = s2_filter_scan ?
+      {{(TAG_ENTRY_W - TAG_W - 1) {1'b0}}, s2_sf_scan_hit, s2_sf_scan_tag} : s2_way_entry;
+  wire s2_sel_locked = s2_filter_scan ? s2_sf_scan_locked :
+      s2_locked[s2_scan ? s2_scan_way : s2_hit_way];
   wire [ROW_BITS-1:0] s2_rrpv = repl_rdata[s2_bank*ROW_BITS+:ROW_BITS];
 
   // Decide
@@ -603,8 +657,14 @@ module hyl_tag_pipe #(
     end
   endgenerate
 
-  wire d_take = d_valid_reg;
+  wire d_scan = d_kind_reg == `HYL_PASS_SCAN;
+  wire d_take = d_valid_reg && !d_scan;
   wire d_is_vict = d_kind_reg == `HYL_PASS_VICT;
+
+  // A maintenance transaction works on its own line's way, never on a
+  // replacement victim, and its dirty data sits in its writeback buffer slot
+  wire d_maint = d_agent_reg == `HYL_MAINT_AGENT;
+  wire [`HYL_LINE_W-1:0] d_scan_line = line_of(d_entry_reg[TAG_W-1:0], d_line_reg[SET_W-1:0]);
 
   assign repl_op_valid = d_take && a_repl_valid;
   assign repl_op = a_repl_op;
@@ -649,7 +709,7 @@ module hyl_tag_pipe #(
 
   always @(*) begin
     if (INCLUSIVE != 0) begin
-      d_write_way    = (a_act == `HYL_ACT_MISS) ? repl_victim_way : d_sel_way_reg;
+      d_write_way    = ((a_act == `HYL_ACT_MISS) && !d_maint) ? repl_victim_way : d_sel_way_reg;
       d_llc_way      = d_write_way;
       d_commit_cv    = d_in_llc ? a_cv : {`HYL_NUM_CORES{1'b0}};
       d_commit_excl  = d_in_llc && a_excl;
@@ -672,13 +732,15 @@ module hyl_tag_pipe #(
       s2_valid_reg <= 1'b0;
       d_valid_reg  <= 1'b0;
       w_valid_reg  <= 1'b0;
+      w_scan_reg   <= 1'b0;
       v_valid_reg  <= 1'b0;
       c_valid_reg  <= 4'd0;
     end else begin
       s1_valid_reg <= arb_valid;
       s2_valid_reg <= s1_valid_reg;
       d_valid_reg  <= s2_valid_reg;
-      w_valid_reg  <= d_valid_reg;
+      w_valid_reg  <= d_valid_reg && !d_scan;
+      w_scan_reg   <= d_valid_reg && d_scan;
       v_valid_reg  <= w_valid_reg && (w_reread_reg || w_sf_reread) && !w_hold;
       c_valid_reg  <= {c_valid_reg[2:0], w_valid_reg && w_commit_reg};
     end
@@ -718,7 +780,7 @@ module hyl_tag_pipe #(
     d_hit_reg <= s2_hit;
     d_sel_way_reg <= s2_sel_way;
     d_entry_reg <= s2_sel_entry;
-    d_hit_locked_reg <= s2_locked[s2_hit_way];
+    d_hit_locked_reg <= s2_sel_locked;
     d_way_valid_reg <= s2_way_valid;
     d_way_dirty_reg <= s2_way_dirty;
     d_way_empty_reg <= s2_way_empty;
@@ -729,7 +791,7 @@ module hyl_tag_pipe #(
 
     // Decide to write
     w_id_reg <= d_id_reg;
-    w_line_reg <= d_line_reg;
+    w_line_reg <= d_scan ? d_scan_line : d_line_reg;
     w_kind_reg <= d_kind_reg;
     w_evt_reg <= d_evt_reg || evt_d;
     w_act_reg <= a_act;
@@ -759,11 +821,17 @@ module hyl_tag_pipe #(
     w_need_wb_reg <= a_need_wb;
     w_need_snpq_reg <= a_need_snpq;
     w_mem_read_reg <= a_mem_read;
-    w_reread_reg <= (a_act == `HYL_ACT_MISS) && a_vict && !a_sf_reread;
+    w_reread_reg <= (a_act == `HYL_ACT_MISS) && a_vict && !a_sf_reread && !d_maint;
     w_hit_reg <= d_hit_reg;
     w_commit_cv_reg <= d_commit_cv;
     w_commit_excl_reg <= d_commit_excl;
     w_commit_dirty_reg <= d_commit_dirty;
+    w_maint_reg <= d_maint;
+    w_wb_index_reg <= d_wb_index_reg;
+    w_scan_hit_reg <= d_entry_reg[F_VALID];
+    w_scan_locked_reg <= d_hit_locked_reg;
+    w_scan_way_reg <= d_line_reg[SCAN_WAY_LSB+:`HYL_WAY_W];
+    w_scan_filter_reg <= d_line_reg[SCAN_FILTER_BIT];
 
     // Write to victim stage
     v_filter_reg <= w_sf_reread;
@@ -806,12 +874,23 @@ module hyl_tag_pipe #(
   assign w_need_wb = w_need_wb_reg;
   assign w_need_snpq = w_need_snpq_reg;
   assign w_mem_read = w_mem_read_reg;
+  assign w_maint = w_maint_reg;
+
+  // Scan result
+  assign m_scan_rsp_valid = w_scan_reg;
+  assign m_scan_rsp_set = w_line_reg[SET_W-1:0];
+  assign m_scan_rsp_way = w_scan_way_reg;
+  assign m_scan_rsp_filter = w_scan_filter_reg;
+  assign m_scan_rsp_hit = w_scan_hit_reg;
+  assign m_scan_rsp_locked = w_scan_locked_reg;
+  assign m_scan_rsp_line = w_line_reg;
 
   assign da_wr_valid = w_take && w_llc_write_reg;
   assign da_wr_bank = w_bank;
   assign da_wr_set = w_line_reg[SET_W-1:2];
   assign da_wr_way = w_llc_way_reg;
-  assign da_wr_slot = w_id_reg;
+  assign da_wr_slot = w_maint_reg ?
+      (`HYL_SLOT_WB_OUT + {{(`HYL_SLOT_W - `HYL_WB_W) {1'b0}}, w_wb_index_reg}) : w_id_reg;
 
   assign job0_valid = w_side && w_snoop_reg;
   assign job0_targets = w_snp_targets_reg;
@@ -896,6 +975,11 @@ module hyl_tag_pipe #(
           .s2_extra_locked  (s2_extra_locked),
           .s2_use_held      (s2_use_held),
           .s2_pass_way      (s2_pass_way),
+          .s1_scan_way      (s1_line_reg[SCAN_WAY_LSB+:`HYL_WAY_W]),
+          .s2_scan_way      (s2_scan_way),
+          .s2_scan_tag      (s2_sf_scan_tag),
+          .s2_scan_hit      (s2_sf_scan_hit),
+          .s2_scan_locked   (s2_sf_scan_locked),
           .d_valid          (d_take),
           .d_id             (d_id_reg),
           .d_hit            (d_hit_reg),
@@ -976,6 +1060,9 @@ module hyl_tag_pipe #(
       assign sf_hit_fwd             = {`HYL_CORE_W{1'b0}};
       assign sf_reread_early_tag    = {TAG_W{1'b0}};
       assign sf_reread_early_vector = {`HYL_NUM_CORES{1'b0}};
+      assign s2_sf_scan_tag         = {TAG_W{1'b0}};
+      assign s2_sf_scan_hit         = 1'b0;
+      assign s2_sf_scan_locked      = 1'b0;
       assign d_sf_hit               = 1'b0;
       assign d_sf_hit_locked        = 1'b0;
       assign d_sf_free              = 1'b0;
