@@ -16,6 +16,7 @@ module hyl_coh_engine_chk (
     input logic                              m_snp_ready,
     input logic [`HYL_CORE_W+`HYL_SNP_W-1:0] m_snp_flit,
     input logic [           `HYL_PASS_W-1:0] d_kind,
+    input logic [          `HYL_AGENT_W-1:0] d_agent,
     input logic [            `HYL_ACT_W-1:0] a_act,
     input logic                              a_snoop,
     input logic                              a_need_snpq,
@@ -47,9 +48,12 @@ module hyl_coh_engine_chk (
   assert property (@(posedge clk) disable iff (rst) job1_valid |-> (job1_targets != '0))
   else $error("hyl_coh_engine: back-invalidation without a target");
 
-  // Every job the write stage or the victim stage pushes has a queue slot
+  // Every job the write stage or the victim stage pushes has a queue slot. A
+  // maintenance transaction snoops from its victim-like miss.
   a_own_snoop_reserved :
-  assert property (@(posedge clk) disable iff (rst) a_snoop |-> a_need_snpq && (a_act == ACT_SNOOP))
+  assert property (@(posedge clk) disable iff (rst)
+      a_snoop |-> a_need_snpq &&
+      ((a_act == ACT_SNOOP) || ((a_act == ACT_MISS) && (d_agent == `HYL_MAINT_AGENT))))
   else $error("hyl_coh_engine: own snoop without a snoop queue slot");
 
   a_back_invalidation_reserved :
@@ -96,6 +100,7 @@ bind hyl_coh_engine hyl_coh_engine_chk u_hyl_coh_engine_chk (
     .m_snp_ready (m_snp_ready),
     .m_snp_flit  (m_snp_flit),
     .d_kind      (d_kind),
+    .d_agent     (d_agent),
     .a_act       (a_act),
     .a_snoop     (a_snoop),
     .a_need_snpq (a_need_snpq),

@@ -192,7 +192,7 @@ bind hyl_tracker hyl_tracker_chk u_hyl_tracker_chk (
     .s_req_ready    (s_req_ready),
     .alloc_valid    (alloc_valid),
     .alloc_entry    (alloc_entry),
-    .req_alloc      (req_alloc),
+    .req_alloc      (entry_alloc),
     .free_index     (free_index),
     .ursp_alloc     (ursp_alloc),
     .ursp_slot      (ursp_slot),

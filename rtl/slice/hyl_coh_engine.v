@@ -164,6 +164,13 @@ module hyl_coh_engine #(
   wire is_upgrade = d_op == `HYL_REQ_UPGRADE;
   wire is_writeback = d_op[1:0] == `HYL_URSP_WRITE_BACK;
 
+  // Maintenance: a clean snoops an exclusive owner with SnpOnce, a flush
+  // invalidates every holder, and dirty data of either goes to memory
+  wire is_maint = d_agent == `HYL_MAINT_AGENT;
+  wire maint_flush = d_op == `HYL_REQ_MAINT_FLUSH;
+  wire maint_snoop = maint_flush ? any_other : owner_case;
+  wire maint_wb = d_dirty_bit || owner_case;
+
   // Presence after the transaction
   reg [2:0] pmode;
 
@@ -222,6 +229,30 @@ module hyl_coh_engine #(
               // The line is a victim being back-invalidated
               a_act      = `HYL_ACT_PARK;
               a_retry_ok = 1'b1;
+            end else if (is_maint) begin
+              // The way is held like a victim's while its holders answer and
+              // its dirty data reaches the writeback buffer
+              a_act    = `HYL_ACT_GRANT;
+              a_commit = 1'b1;
+              if (d_hit && (maint_snoop || maint_wb)) begin
+                a_act        = `HYL_ACT_MISS;
+                a_commit     = 1'b0;
+                a_lock       = 1'b1;
+                a_vict       = 1'b1;
+                a_vict_dirty = d_dirty_bit;
+                a_need_wb    = maint_wb;
+                a_snoop      = maint_snoop;
+                a_need_snpq  = maint_snoop;
+                a_snp_count  = maint_snoop ? other_count : 4'd0;
+                if (!maint_flush) begin
+                  a_snp_primary_valid = 1'b1;
+                  a_snp_primary_op    = `HYL_SNP_ONCE;
+                end
+              end else if (d_hit) begin
+                a_tag_write = 1'b1;
+                a_tag_valid = !maint_flush;
+                a_tag_dirty = 1'b0;
+              end
             end else if (d_hit) begin
               a_lock       = 1'b1;
               a_repl_valid = 1'b1;
@@ -342,19 +373,26 @@ module hyl_coh_engine #(
           end
 
           `HYL_PASS_FILL: begin
-            a_act        = `HYL_ACT_GRANT;
-            a_commit     = 1'b1;
-            a_lock       = 1'b1;
-            a_deliver    = 1'b1;
-            a_tag_write  = 1'b1;
-            a_tag_new    = 1'b1;
-            a_tag_valid  = !d_fill_err;
-            a_tag_dirty  = 1'b0;
-            a_llc_write  = !d_fill_err;
-            a_grant      = d_fill_err ? `HYL_GRANT_NONE : `HYL_GRANT_E;
-            a_repl_valid = !d_fill_err;
-            a_repl_op    = REPL_FILL;
-            pmode        = MODE_EXCL;
+            a_act       = `HYL_ACT_GRANT;
+            a_commit    = 1'b1;
+            a_lock      = 1'b1;
+            a_tag_write = 1'b1;
+            a_tag_dirty = 1'b0;
+            if (is_maint) begin
+              // Last pass of a maintenance transaction. A clean puts dirty
+              // snoop data into its LLC copy from the writeback buffer slot.
+              a_tag_valid = !maint_flush;
+              a_llc_write = !maint_flush && d_snp_data && d_snp_dirty;
+            end else begin
+              a_deliver    = 1'b1;
+              a_tag_new    = 1'b1;
+              a_tag_valid  = !d_fill_err;
+              a_llc_write  = !d_fill_err;
+              a_grant      = d_fill_err ? `HYL_GRANT_NONE : `HYL_GRANT_E;
+              a_repl_valid = !d_fill_err;
+              a_repl_op    = REPL_FILL;
+              pmode        = MODE_EXCL;
+            end
           end
 
           `HYL_PASS_VICT: begin
@@ -552,7 +590,11 @@ module hyl_coh_engine #(
         is_read_shared,
         is_upgrade,
         is_writeback,
-        pmode
+        pmode,
+        is_maint,
+        maint_flush,
+        maint_snoop,
+        maint_wb
       };
     end
   endgenerate

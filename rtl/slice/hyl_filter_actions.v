@@ -5,7 +5,8 @@
 // a victim that it back-invalidates while holding the LLC way it will fill),
 // then fills the LLC if the line is absent, and only then snoops and grants.
 // Each step is one tracker phase, and the entry's filter state tells a pass
-// which step it ends.
+// which step it ends. A maintenance transaction holds the line's LLC way and
+// filter way while its holders answer, and settles both in its last pass.
 module hyl_filter_actions (
     // Pass at decide
     input wire [   `HYL_PASS_W-1:0] d_kind,
@@ -152,6 +153,13 @@ module hyl_filter_actions (
   wire upgrade_comp = is_upgrade && present;
   wire owner_writeback = is_writeback && presence_excl && present;
 
+  // Maintenance: a clean snoops an exclusive owner with SnpOnce, a flush
+  // invalidates every holder, and dirty data of either goes to memory
+  wire is_maint = d_agent == `HYL_MAINT_AGENT;
+  wire maint_flush = d_op == `HYL_REQ_MAINT_FLUSH;
+  wire maint_snoop = maint_flush ? any_other : owner_case;
+  wire maint_wb = (d_hit && d_dirty_bit) || owner_case;
+
   // Whether the table sends the request's own snoops
   wire need_snoop = upgrade_comp ? any_other :
       is_read_shared ? (owner_case || (any_other && fwd_other)) : any_other;
@@ -238,7 +246,36 @@ module hyl_filter_actions (
 
     case (d_kind)
       `HYL_PASS_REQ: begin
-        decide = d_head;
+        if (!is_maint) begin
+          decide = d_head;
+        end else if (!d_head) begin
+          a_act = `HYL_ACT_NOP;
+        end else if ((d_hit && d_hit_locked) || (d_sf_hit && d_sf_hit_locked)) begin
+          a_act      = `HYL_ACT_PARK;
+          a_retry_ok = 1'b1;
+        end else if (maint_snoop || maint_wb) begin
+          a_act            = `HYL_ACT_MISS;
+          a_lock           = d_hit;
+          a_vict           = 1'b1;
+          a_vict_dirty     = d_hit && d_dirty_bit;
+          a_need_wb        = maint_wb;
+          a_snoop          = maint_snoop;
+          a_need_snpq      = maint_snoop;
+          a_snp_count      = maint_snoop ? other_count : 4'd0;
+          a_sf_state_write = d_sf_hit;
+          a_sf_way_sel     = SFW_HIT;
+          if (!maint_flush) begin
+            a_snp_primary_valid = 1'b1;
+            a_snp_primary_op    = `HYL_SNP_ONCE;
+          end
+        end else begin
+          // Nothing to snoop or write: a flush drops a clean LLC copy at once
+          a_act       = `HYL_ACT_GRANT;
+          a_commit    = 1'b1;
+          a_tag_write = maint_flush && d_hit;
+          a_tag_valid = 1'b0;
+          a_tag_dirty = 1'b0;
+        end
       end
 
       `HYL_PASS_SNPDONE: begin
@@ -313,7 +350,20 @@ module hyl_filter_actions (
 
       `HYL_PASS_FILL: begin
         a_lock = 1'b1;
-        if (d_sf_state == SF_EVICT) begin
+        if (is_maint) begin
+          // Last pass of a maintenance transaction. A clean puts dirty snoop
+          // data into the LLC copy from the writeback buffer slot.
+          a_act        = `HYL_ACT_GRANT;
+          a_commit     = 1'b1;
+          a_lock       = d_holds;
+          a_tag_write  = d_holds;
+          a_tag_valid  = !maint_flush;
+          a_tag_dirty  = 1'b0;
+          a_llc_write  = d_holds && !maint_flush && d_snp_data && d_snp_dirty;
+          a_sf_write   = maint_flush && d_sf_hit;
+          a_sf_clear   = 1'b1;
+          a_sf_way_sel = SFW_HIT;
+        end else if (d_sf_state == SF_EVICT) begin
           // The victim is settled: its dirty data either went to memory or
           // comes from this entry's slot into the victim's own LLC way
           a_sf_write       = 1'b1;

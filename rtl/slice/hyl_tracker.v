@@ -5,7 +5,8 @@
 // line's ordered list on arrival, and evictions join it at their first pass.
 // The tracker also owns the memory read queue, the writeback buffer
 // reservations, the victim lines, and the read-data and response senders
-// toward the fabric.
+// toward the fabric. The slice's maintenance walker is a second source of
+// requests, which takes turns with the fabric's.
 module hyl_tracker #(
     parameter SLICE_ID = 0,
     parameter SET_W = `HYL_SET_W
@@ -27,6 +28,13 @@ module hyl_tracker #(
     input  wire                                s_udat_valid,
     output wire                                s_udat_ready,
     input  wire [`HYL_AGENT_W+`HYL_UDAT_W-1:0] s_udat_flit,
+
+    // Maintenance transactions
+    input  wire                   s_maint_valid,
+    output wire                   s_maint_ready,
+    input  wire [`HYL_LINE_W-1:0] s_maint_line,
+    input  wire                   s_maint_flush,
+    output wire                   m_maint_retire,
 
     // Fabric side, downstream
     output wire                                m_drsp_valid,
@@ -190,6 +198,7 @@ module hyl_tracker #(
   wire [NUM_ALL-1:0] e_comp_mode;
   wire [NUM_ALL-1:0] e_fill_err;
   wire [1:0] e_grant[0:NUM_ALL-1];
+  wire [NUM_ALL-1:0] e_retire_req;
   wire [NUM_ALL-1:0] e_joined;
   // List heads and predecessors are read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
@@ -252,13 +261,37 @@ module hyl_tracker #(
   end
   wire alloc_late_any = |alloc_late_reg;
 
-  // Requests go first, but not past a report that has already waited a cycle
+  // Requests go first, but not past a report that has already waited a cycle.
+  // The walker's transactions take turns with the fabric's requests.
   reg [`HYL_NUM_CORES-1:0] alloc_aged_reg;
+  reg maint_turn_reg;
   wire alloc_aged = |(alloc_late_reg & alloc_aged_reg);
-  assign s_req_ready = init_done && free_any && !alloc_aged;
+  wire alloc_open = init_done && free_any && !alloc_aged;
+  assign s_req_ready   = alloc_open && !(s_maint_valid && maint_turn_reg);
+  assign s_maint_ready = alloc_open && (maint_turn_reg || !s_req_valid);
   wire req_alloc = s_req_valid && s_req_ready;
-  wire late_report = alloc_late_any && !req_alloc;
-  wire slot_report_now = ursp_alloc && !req_alloc && !alloc_late_any;
+  wire maint_alloc = s_maint_valid && s_maint_ready;
+  wire entry_alloc = req_alloc || maint_alloc;
+  wire late_report = alloc_late_any && !entry_alloc;
+  wire slot_report_now = ursp_alloc && !entry_alloc && !alloc_late_any;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      maint_turn_reg <= 1'b0;
+    end else if (maint_alloc) begin
+      maint_turn_reg <= 1'b0;
+    end else if (req_alloc && s_maint_valid) begin
+      maint_turn_reg <= 1'b1;
+    end
+  end
+
+  // Fields of the new entry
+  wire [`HYL_LINE_W-1:0] new_line = maint_alloc ? s_maint_line : req_body[`HYL_REQ_LINE];
+  wire [`HYL_AGENT_W-1:0] new_agent = maint_alloc ? `HYL_MAINT_AGENT : req_src;
+  wire [2:0] new_op = !maint_alloc ? req_body[`HYL_REQ_OP] :
+      s_maint_flush ? `HYL_REQ_MAINT_FLUSH : `HYL_REQ_MAINT_CLEAN;
+  wire [`HYL_TXID_W-1:0] new_txid = maint_alloc ? {`HYL_TXID_W{1'b0}} : req_body[`HYL_REQ_TXID];
+  wire [`HYL_COS_W-1:0] new_cos = maint_alloc ? {`HYL_COS_W{1'b0}} : req_body[`HYL_REQ_COS];
 
   always @(*) begin
     alloc_late_next = alloc_late_reg;
@@ -280,8 +313,8 @@ module hyl_tracker #(
     end
   end
 
-  assign alloc_valid = req_alloc || alloc_late_any || ursp_alloc;
-  assign alloc_entry = req_alloc ? {1'b0, free_index} :
+  assign alloc_valid = entry_alloc || alloc_late_any || ursp_alloc;
+  assign alloc_entry = entry_alloc ? {1'b0, free_index} :
       alloc_late_any ? {1'b1, 2'b00, alloc_late_core} : ursp_slot;
 
   // Snoop responses and CompAck. A slot is freed when the hook reports its
@@ -307,7 +340,8 @@ module hyl_tracker #(
 
   reg [`HYL_NUM_CORES-1:0] free_aged_reg;
   wire free_aged = |(free_late_reg & free_aged_reg);
-  wire ack_ok = !e_ack_block[srsp_id] && !free_aged;
+  reg maint_aged_reg;
+  wire ack_ok = !e_ack_block[srsp_id] && !free_aged && !maint_aged_reg;
   assign s_srsp_ready = !srsp_comp_ack || ack_ok;
   wire srsp_accept = s_srsp_valid && s_srsp_ready;
   wire comp_ack_take = srsp_accept && srsp_comp_ack;
@@ -338,10 +372,37 @@ module hyl_tracker #(
     end
   end
 
-  assign retire_valid = comp_ack_take || slot_retire;
-  assign retire_entry = slot_retire ? slot_retire_id : {1'b0, srsp_entry};
-  assign rel_valid = comp_ack_take && e_holds[srsp_id];
-  assign rel_set = e_line[srsp_id][SET_W-1:0];
+  // Maintenance entries retire in a cycle that no other retirement takes,
+  // and one that has waited holds the next CompAck back
+  reg [`HYL_ID_W-1:0] maint_retire_id;
+  always @(*) begin
+    maint_retire_id = {`HYL_ID_W{1'b0}};
+    for (i = NUM_ENT - 1; i >= 0; i = i - 1) begin
+      if (e_retire_req[i]) begin
+        maint_retire_id = i[`HYL_ID_W-1:0];
+      end
+    end
+  end
+  wire maint_retire_any = |e_retire_req[NUM_ENT-1:0];
+  wire maint_retire = maint_retire_any && !comp_ack_take && !slot_retire;
+  assign m_maint_retire = maint_retire;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      maint_aged_reg <= 1'b0;
+    end else begin
+      maint_aged_reg <= maint_retire_any && !maint_retire;
+    end
+  end
+
+  // Entry retirements, by CompAck or by a maintenance entry
+  wire ret0_valid = comp_ack_take || maint_retire;
+  wire [`HYL_ID_W-1:0] ret0_id = comp_ack_take ? srsp_id : maint_retire_id;
+
+  assign retire_valid = ret0_valid || slot_retire;
+  assign retire_entry = slot_retire ? slot_retire_id : ret0_id;
+  assign rel_valid = ret0_valid && e_holds[ret0_id];
+  assign rel_set = e_line[ret0_id][SET_W-1:0];
 
   // Upstream data: writebacks into the core's incoming slot, snoop data into
   // the entry's slot, or into its writeback buffer entry for a victim
@@ -376,12 +437,12 @@ module hyl_tracker #(
     end
   end
   wire tail_found = |tail_match;
-  wire tail_retires = (comp_ack_take && (tail_id == {1'b0, srsp_entry})) ||
+  wire tail_retires = (ret0_valid && (tail_id == ret0_id)) ||
       (slot_retire && (tail_id == slot_retire_id));
   wire join_head = !tail_found || tail_retires;
   assign s1_head = !s1_first || join_head;
 
-  wire [`HYL_LINE_W-1:0] arrival_line = req_body[`HYL_REQ_LINE];
+  wire [`HYL_LINE_W-1:0] arrival_line = new_line;
   reg [NUM_ALL-1:0] arrival_match;
   reg [`HYL_ID_W-1:0] arrival_tail;
   always @(*) begin
@@ -395,10 +456,10 @@ module hyl_tracker #(
   end
   wire arrival_behind_s1 = s1_first && (s1_line == arrival_line);
   wire [`HYL_ID_W-1:0] arrival_pred = arrival_behind_s1 ? s1_id : arrival_tail;
-  wire arrival_tail_retires = (comp_ack_take && (arrival_tail == {1'b0, srsp_entry})) ||
+  wire arrival_tail_retires = (ret0_valid && (arrival_tail == ret0_id)) ||
       (slot_retire && (arrival_tail == slot_retire_id));
   wire arrival_head = !arrival_behind_s1 && (!(|arrival_match) || arrival_tail_retires);
-  wire arrival_untail = req_alloc && !arrival_behind_s1 && (|arrival_match) &&
+  wire arrival_untail = entry_alloc && !arrival_behind_s1 && (|arrival_match) &&
       !arrival_tail_retires;
 
   // Pass information in S1
@@ -540,9 +601,11 @@ module hyl_tracker #(
       end
     end
   end
-  assign wb_send_valid   = |e_send_req;
-  assign wb_send_index   = e_wb_index[send_id];
-  assign wb_send_line    = victim_line_reg[e_wb_index[send_id]];
+  assign wb_send_valid = |e_send_req;
+  assign wb_send_index = e_wb_index[send_id];
+  // A maintenance entry's own line is the one it writes
+  assign wb_send_line    = (e_agent[send_id] == `HYL_MAINT_AGENT) ? e_line[send_id] :
+      victim_line_reg[e_wb_index[send_id]];
   assign wb_cancel_valid = w_wb_drop || (|e_cancel_req);
   assign wb_cancel_index = w_wb_drop ? e_wb_index[w_id] : e_wb_index[cancel_id];
   wire cancel_ack = wb_cancel_valid && !w_wb_drop;
@@ -718,12 +781,13 @@ module hyl_tracker #(
   assign commit_agent = commit_requester;
   assign commit_txn = commit_id[`HYL_ID_W-1] ?
       ((commit_op[1:0] == `HYL_URSP_WRITE_BACK) ? `HYL_TXN_WRITE_BACK : `HYL_TXN_EVICT_CLEAN) :
+      (commit_requester == `HYL_MAINT_AGENT) ?
+      ((commit_op == `HYL_REQ_MAINT_FLUSH) ? `HYL_TXN_MAINT_FLUSH : `HYL_TXN_MAINT_CLEAN) :
       {1'b0, commit_op};
   assign commit_presence = commit_read_err ? (commit_presence_in & ~commit_req_bit) :
       commit_presence_in;
 
   // Entries and slots
-  wire [`HYL_ID_W-1:0] ret0_id = {1'b0, srsp_entry};
   wire [`HYL_ID_W-1:0] join_pred = tail_id;
   wire [NUM_ALL-1:0] slot_hold = {alloc_late_reg, {NUM_ENT{1'b0}}};
   wire [NUM_ALL-1:0] entry_want;
@@ -758,11 +822,10 @@ module hyl_tracker #(
       localparam [`HYL_CORE_W-1:0] CORE = ID[`HYL_CORE_W-1:0];
 
       wire alloc_here = IS_WB ? (ursp_alloc && (ursp_core == CORE)) :
-          (req_alloc && (free_index == ID[`HYL_ENTRY_W-1:0]));
-      wire [`HYL_LINE_W-1:0] alloc_line = IS_WB ? ursp_body[`HYL_URSP_LINE] :
-          req_body[`HYL_REQ_LINE];
-      wire [`HYL_AGENT_W-1:0] alloc_agent = IS_WB ? ursp_src : req_src;
-      wire [2:0] alloc_op = IS_WB ? {1'b0, ursp_op} : req_body[`HYL_REQ_OP];
+          (entry_alloc && (free_index == ID[`HYL_ENTRY_W-1:0]));
+      wire [`HYL_LINE_W-1:0] alloc_line = IS_WB ? ursp_body[`HYL_URSP_LINE] : new_line;
+      wire [`HYL_AGENT_W-1:0] alloc_agent = IS_WB ? ursp_src : new_agent;
+      wire [2:0] alloc_op = IS_WB ? {1'b0, ursp_op} : new_op;
       wire wb_beat_here = (IS_WB != 0) && udat_accept && udat_is_wb &&
           (udat_src[`HYL_CORE_W-1:0] == CORE);
       wire mine_srsp = !IS_WB && (srsp_entry == ID[`HYL_ENTRY_W-1:0]);
@@ -779,9 +842,9 @@ module hyl_tracker #(
           .alloc_valid(alloc_here),
           .alloc_line(alloc_line),
           .alloc_agent(alloc_agent),
-          .alloc_txid(req_body[`HYL_REQ_TXID]),
+          .alloc_txid(new_txid),
           .alloc_op(alloc_op),
-          .alloc_cos(req_body[`HYL_REQ_COS]),
+          .alloc_cos(new_cos),
           .alloc_generation(generation_reg),
           .wb_beat_valid(wb_beat_here),
           .wb_beat(udat_beat),
@@ -793,8 +856,8 @@ module hyl_tracker #(
           .join_pred(join_pred),
           .untail((s1_first && tail_found && !tail_retires && (tail_id == ID)) ||
               (arrival_untail && (arrival_tail == ID)) ||
-              (req_alloc && arrival_behind_s1 && (s1_id == ID))),
-          .ret0_valid(comp_ack_take),
+              (entry_alloc && arrival_behind_s1 && (s1_id == ID))),
+          .ret0_valid(ret0_valid),
           .ret0_id(ret0_id),
           .ret1_valid(slot_retire),
           .ret1_id(slot_retire_id),
@@ -842,7 +905,8 @@ module hyl_tracker #(
           .comp_sent(!IS_WB && drsp_send && !drsp_wback && (drsp_index == ID[`HYL_ENTRY_W-1:0])),
           .commit_take(commit_valid && (commit_id == ID)),
           .commit_err(commit_read_err),
-          .comp_ack(comp_ack_take && mine_srsp),
+          .comp_ack((comp_ack_take && mine_srsp) ||
+              (!IS_WB && maint_retire && (maint_retire_id == ID))),
           .slot_done(IS_WB && slot_retire && (slot_retire_id == ID)),
           .valid(e_valid[g]),
           .line(e_line[g]),
@@ -879,7 +943,8 @@ module hyl_tracker #(
           .snp_kept(e_snp_kept[g]),
           .comp_mode(e_comp_mode[g]),
           .fill_err(e_fill_err[g]),
-          .grant(e_grant[g])
+          .grant(e_grant[g]),
+          .retire_req(e_retire_req[g])
       );
 
       assign req_want[g] = entry_want[g] && !slot_hold[g];

@@ -6,6 +6,10 @@
 // passes. An entry that cannot go on waits in a resource queue, where its
 // position only ever counts down, so waiters of one set, of the writeback
 // buffer or of the snoop queue are served in the order they first waited.
+// A maintenance transaction runs its line like a victim: its snoops and the
+// read of a dirty LLC copy fill its writeback buffer entry, a last pass
+// writes the tag and commits, and the entry retires once the buffer entry
+// has been sent or cancelled.
 module hyl_tracker_entry #(
     parameter IS_WB = 0,
     parameter SET_W = `HYL_SET_W
@@ -125,7 +129,8 @@ module hyl_tracker_entry #(
     output wire                    snp_kept,
     output wire                    comp_mode,
     output wire                    fill_err,
-    output wire [             1:0] grant
+    output wire [             1:0] grant,
+    output wire                    retire_req
 );
 
   localparam [2:0] ST_FREE = 3'd0;
@@ -214,6 +219,14 @@ module hyl_tracker_entry #(
   wire vict_read_needed = victim_settled && vict_dirty_reg && !snoop_dirty_data && !vict_read_reg;
   wire vict_quiet = victim_settled && !vict_send && !vict_read_needed && !vict_read_reg;
   wire vict_cancel = vict_quiet && wb_res_reg;
+  // Maintenance: the last pass waits for the victim data and goes before the
+  // send, because a clean may write the LLC from the writeback buffer slot
+  wire is_maint = (IS_WB == 0) && (agent_reg == `HYL_MAINT_AGENT);
+  wire maint_clean = op_reg == `HYL_REQ_MAINT_CLEAN;
+  wire maint_last_ready = !vict_reg ||
+      (victim_settled && !vict_read_needed && (!vict_read_reg || vict_data_reg));
+  wire send_phase = is_maint ? (phase_reg == PH_GRANTED) : (phase_reg == PH_MISS);
+
   wire is_read_op = (op_reg == `HYL_REQ_READ_SHARED) || (op_reg == `HYL_REQ_READ_UNIQUE) ||
       ((op_reg == `HYL_REQ_UPGRADE) && !comp_mode_reg);
 
@@ -248,7 +261,7 @@ module hyl_tracker_entry #(
           duse_comb  = evict_clean ? `HYL_DUSE_NONE : `HYL_DUSE_WRITE;
         end else begin
           want_comb = 1'b1;
-          duse_comb = `HYL_DUSE_READ;
+          duse_comb = is_maint ? `HYL_DUSE_NONE : `HYL_DUSE_READ;
         end
       end else if (state_reg == ST_ACTIVE) begin
         class_comb = 2'd0;
@@ -267,6 +280,11 @@ module hyl_tracker_entry #(
               want_comb = 1'b1;
               kind_comb = `HYL_PASS_VICT;
               duse_comb = `HYL_DUSE_READ;
+            end else if (is_maint) begin
+              want_comb = maint_last_ready;
+              kind_comb = `HYL_PASS_FILL;
+              duse_comb = (maint_clean && vict_reg && snoop_dirty_data) ? `HYL_DUSE_WRITE :
+                  `HYL_DUSE_NONE;
             end else begin
               want_comb = !mem_wait_reg && !vict_reg;
               kind_comb = `HYL_PASS_FILL;
@@ -382,8 +400,8 @@ module hyl_tracker_entry #(
         `HYL_ACT_MISS: begin
           state_next      = ST_ACTIVE;
           phase_next      = PH_MISS;
-          holds_next      = 1'b1;
-          snp_count_next  = 4'd0;
+          holds_next      = !is_maint || w_lock;
+          snp_count_next  = is_maint ? w_snp_count : 4'd0;
           snp_data_next   = 1'b0;
           snp_dirty_next  = 1'b0;
           beats_next      = 2'b00;
@@ -680,8 +698,8 @@ module hyl_tracker_entry #(
   assign ddat_ready = ddat_ready_reg;
   // Comp leaves only after its commit, which trails the write stage
   assign comp_pend = comp_pend_reg && !commit_pend_reg;
-  assign wb_send_req = (state_reg == ST_ACTIVE) && (phase_reg == PH_MISS) && vict_send;
-  assign wb_cancel_req = (state_reg == ST_ACTIVE) && (phase_reg == PH_MISS) && vict_cancel;
+  assign wb_send_req = (state_reg == ST_ACTIVE) && send_phase && vict_send;
+  assign wb_cancel_req = (state_reg == ST_ACTIVE) && send_phase && vict_cancel;
   assign wb_reserved = wb_res_reg;
   assign wb_direct_want = (state_reg == ST_PARKED) && member_reg && (reason_reg == `HYL_WAIT_WB) &&
       (pos_reg == {`HYL_POS_W{1'b0}});
@@ -691,5 +709,7 @@ module hyl_tracker_entry #(
   assign snp_kept = snp_kept_reg;
   assign comp_mode = comp_mode_reg;
   assign fill_err = mem_err_reg;
+  assign retire_req = is_maint && (state_reg == ST_ACTIVE) && (phase_reg == PH_GRANTED) &&
+      !commit_pend_reg && !vict_reg && !wb_res_reg && !inflight_reg;
 
 endmodule
