@@ -17,6 +17,7 @@ dv/checkers/hyl_fabric_chk.sv
 dv/checkers/hyl_fabric_ingress_chk.sv
 dv/checkers/hyl_fifo_chk.sv
 dv/checkers/hyl_io_bridge_chk.sv
+dv/checkers/hyl_maint_walker_chk.sv
 dv/checkers/hyl_mem_handler_chk.sv
 dv/checkers/hyl_rr_arb_chk.sv
 dv/checkers/hyl_snoop_filter_chk.sv

@@ -2,11 +2,14 @@
 
 // One LLC slice: tracker, tag pipeline, coherence engine, replacement, data
 // array and buffer, and the memory handler, with the tag and replacement SRAMs.
-// The non-inclusive build's snoop filter sits in the tag pipeline.
+// The non-inclusive build's snoop filter sits in the tag pipeline, and the
+// maintenance walker runs scan passes and cleans or flushes through the
+// tracker.
 module hyl_slice #(
     parameter SLICE_ID = 0,
     parameter INCLUSIVE = 1,
-    parameter SET_W = `HYL_SET_W
+    parameter SET_W = `HYL_SET_W,
+    parameter FILTER_WAYS = 12
 ) (
     input wire clk,
     input wire rst,
@@ -60,6 +63,17 @@ module hyl_slice #(
     input wire [       `HYL_WAYS-1:0] cfg_io_mask,
     input wire [                 1:0] cfg_repl_mode,
     input wire                        cfg_mask_update,
+
+    input  wire                   maint_start,
+    input  wire                   maint_flush,
+    input  wire                   maint_range,
+    input  wire [      SET_W-1:0] maint_first_set,
+    input  wire [      SET_W-1:0] maint_last_set,
+    input  wire [  `HYL_WAYS-1:0] maint_llc_ways,
+    input  wire [FILTER_WAYS-1:0] maint_filter_ways,
+    input  wire [`HYL_LINE_W-1:0] maint_first_line,
+    input  wire [`HYL_LINE_W-1:0] maint_last_line,
+    output wire                   maint_done,
 
     output wire [`HYL_EVT_W-1:0] evt,
     output wire                  ecc_err_valid,
@@ -138,6 +152,7 @@ module hyl_slice #(
   wire w_need_wb;
   wire w_need_snpq;
   wire w_mem_read;
+  wire w_maint;
   wire w_hold;
   wire w_parked;
 
@@ -239,6 +254,27 @@ module hyl_slice #(
   wire w_llc_hit;
   wire sf_wake;
   wire wake_update;
+
+  // Maintenance walker
+  wire scan_valid;
+  wire scan_ready;
+  wire [SET_W-1:0] scan_set;
+  wire [`HYL_WAY_W-1:0] scan_way;
+  wire scan_filter;
+  wire scan_rsp_valid;
+  wire [SET_W-1:0] scan_rsp_set;
+  wire [`HYL_WAY_W-1:0] scan_rsp_way;
+  wire scan_rsp_filter;
+  wire scan_rsp_hit;
+  wire scan_rsp_locked;
+  wire [`HYL_LINE_W-1:0] scan_rsp_line;
+  wire maint_valid;
+  wire maint_ready;
+  wire [`HYL_LINE_W-1:0] maint_line;
+  wire maint_line_flush;
+  wire maint_retire;
+  wire fence_start;
+  wire fence_done;
 
   // Snoop jobs
   wire job0_valid;
@@ -370,6 +406,11 @@ module hyl_slice #(
       .s_udat_valid      (s_udat_valid),
       .s_udat_ready      (s_udat_ready),
       .s_udat_flit       (s_udat_flit),
+      .s_maint_valid     (maint_valid),
+      .s_maint_ready     (maint_ready),
+      .s_maint_line      (maint_line),
+      .s_maint_flush     (maint_line_flush),
+      .m_maint_retire    (maint_retire),
       .m_drsp_valid      (m_drsp_valid),
       .m_drsp_ready      (m_drsp_ready),
       .m_drsp_flit       (m_drsp_flit),
@@ -499,6 +540,18 @@ module hyl_slice #(
       .req_set_member     (req_set_member),
       .ent_holds          (ent_holds),
       .ent_way            (ent_way),
+      .s_scan_valid       (scan_valid),
+      .s_scan_ready       (scan_ready),
+      .s_scan_set         (scan_set),
+      .s_scan_way         (scan_way),
+      .s_scan_filter      (scan_filter),
+      .m_scan_rsp_valid   (scan_rsp_valid),
+      .m_scan_rsp_set     (scan_rsp_set),
+      .m_scan_rsp_way     (scan_rsp_way),
+      .m_scan_rsp_filter  (scan_rsp_filter),
+      .m_scan_rsp_hit     (scan_rsp_hit),
+      .m_scan_rsp_locked  (scan_rsp_locked),
+      .m_scan_rsp_line    (scan_rsp_line),
       .s1_valid           (s1_valid),
       .s1_id              (s1_id),
       .s1_line            (s1_line),
@@ -602,6 +655,7 @@ module hyl_slice #(
       .w_need_wb          (w_need_wb),
       .w_need_snpq        (w_need_snpq),
       .w_mem_read         (w_mem_read),
+      .w_maint            (w_maint),
       .w_hold             (w_hold),
       .job0_valid         (job0_valid),
       .job0_targets       (job0_targets),
@@ -898,6 +952,8 @@ module hyl_slice #(
       .wb_cancel_index  (wb_cancel_index),
       .wb_idle          (wb_idle),
       .wr_err_event     (mem_wr_err),
+      .fence_start      (fence_start),
+      .fence_done       (fence_done),
       .buf_wr_valid     (mh_buf_wr_valid),
       .buf_wr_ready     (mh_buf_wr_ready),
       .buf_wr_slot      (mh_buf_wr_slot),
@@ -925,6 +981,45 @@ module hyl_slice #(
       .s_mem_wresp_valid(s_mem_wresp_valid),
       .s_mem_wresp_id   (s_mem_wresp_id),
       .s_mem_wresp_err  (s_mem_wresp_err)
+  );
+
+  hyl_maint_walker #(
+      .INCLUSIVE  (INCLUSIVE),
+      .SET_W      (SET_W),
+      .FILTER_WAYS(FILTER_WAYS)
+  ) u_maint_walker (
+      .clk              (clk),
+      .rst              (rst),
+      .init_done        (init_done),
+      .maint_start      (maint_start),
+      .maint_flush      (maint_flush),
+      .maint_range      (maint_range),
+      .maint_first_set  (maint_first_set),
+      .maint_last_set   (maint_last_set),
+      .maint_llc_ways   (maint_llc_ways),
+      .maint_filter_ways(maint_filter_ways),
+      .maint_first_line (maint_first_line),
+      .maint_last_line  (maint_last_line),
+      .maint_done       (maint_done),
+      .m_scan_valid     (scan_valid),
+      .m_scan_ready     (scan_ready),
+      .m_scan_set       (scan_set),
+      .m_scan_way       (scan_way),
+      .m_scan_filter    (scan_filter),
+      .s_scan_rsp_valid (scan_rsp_valid),
+      .s_scan_rsp_set   (scan_rsp_set),
+      .s_scan_rsp_way   (scan_rsp_way),
+      .s_scan_rsp_filter(scan_rsp_filter),
+      .s_scan_rsp_hit   (scan_rsp_hit),
+      .s_scan_rsp_locked(scan_rsp_locked),
+      .s_scan_rsp_line  (scan_rsp_line),
+      .m_maint_valid    (maint_valid),
+      .m_maint_ready    (maint_ready),
+      .m_maint_line     (maint_line),
+      .m_maint_flush    (maint_line_flush),
+      .s_maint_retire   (maint_retire),
+      .m_fence_start    (fence_start),
+      .s_fence_done     (fence_done)
   );
 
   // Tag SRAMs: one column per way, since a write covers a whole macro word
@@ -974,7 +1069,8 @@ module hyl_slice #(
 
   // Event pulses. A non-inclusive request can start with filter work, so its
   // LLC lookup result decides hit or miss.
-  wire read_issue = w_valid && !w_hold && (w_kind == `HYL_PASS_REQ) && !w_id[`HYL_ID_W-1];
+  wire read_issue = w_valid && !w_hold && (w_kind == `HYL_PASS_REQ) && !w_id[`HYL_ID_W-1] &&
+      !w_maint;
   wire read_decided = (w_act != `HYL_ACT_PARK) && (w_act != `HYL_ACT_NOP);
   generate
     if (INCLUSIVE != 0) begin : g_read_events

@@ -297,9 +297,10 @@ module hyl_llc_top #(
   generate
     for (i = 0; i < NS; i = i + 1) begin : g_slice
       hyl_slice #(
-          .SLICE_ID (i),
-          .INCLUSIVE(INCLUSIVE),
-          .SET_W    (SET_W)
+          .SLICE_ID   (i),
+          .INCLUSIVE  (INCLUSIVE),
+          .SET_W      (SET_W),
+          .FILTER_WAYS(FILTER_WAYS)
       ) u_slice (
           .clk              (clk),
           .rst              (rst),
@@ -348,6 +349,16 @@ module hyl_llc_top #(
           .cfg_io_mask      (cfg_io_mask),
           .cfg_repl_mode    (cfg_repl_mode),
           .cfg_mask_update  (cfg_mask_update),
+          .maint_start      (maint_start),
+          .maint_flush      (maint_flush),
+          .maint_range      (maint_range),
+          .maint_first_set  (maint_first_set),
+          .maint_last_set   (maint_last_set),
+          .maint_llc_ways   (maint_llc_ways),
+          .maint_filter_ways(maint_filter_ways),
+          .maint_first_line (maint_first_line),
+          .maint_last_line  (maint_last_line),
+          .maint_done       (slice_maint_done[i]),
           .evt              (slice_evt[i*`HYL_EVT_W+:`HYL_EVT_W]),
           .ecc_err_valid    (slice_ecc_err_valid[i]),
           .ecc_err_bank     (slice_ecc_err_bank[i*ECC_BANK_W+:ECC_BANK_W]),
@@ -475,22 +486,6 @@ module hyl_llc_top #(
       .s_ddat_flit  (agent_ddat_flit[`HYL_NUM_CORES*`HYL_DDAT_W+:`HYL_DDAT_W]),
       .s_ddat_credit(io_ddat_credit)
   );
-
-  // The slices do not take the maintenance broadcast yet and never report
-  // done, so a started operation stays busy until the walkers are connected.
-  assign slice_maint_done = {NS{1'b0}};
-  wire unused_maint = &{
-    1'b0,
-    maint_start,
-    maint_flush,
-    maint_range,
-    maint_first_set,
-    maint_last_set,
-    maint_llc_ways,
-    maint_filter_ways,
-    maint_first_line,
-    maint_last_line
-  };
 
   // Configuration registers
   hyl_apb_regs #(

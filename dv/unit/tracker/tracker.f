@@ -31,6 +31,7 @@ rtl/mem/hyl_mem_handler.v
 rtl/slice/hyl_presence.v
 rtl/slice/hyl_coh_engine.v
 rtl/slice/hyl_tag_arb.v
+rtl/slice/hyl_maint_walker.v
 rtl/slice/hyl_tag_pipe.v
 rtl/slice/hyl_tracker_entry.v
 rtl/slice/hyl_tracker.v
