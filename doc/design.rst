@@ -484,90 +484,118 @@ m_fence_start      out     1           One-cycle start of the memory write fence
 s_fence_done       in      1           One-cycle pulse, the fence has drained
 =================  ======  ==========  ============================================
 
-The walker is built and unit tested (``tb_maint_walker``) but not yet
-instantiated in ``hyl_slice``, and the top level ties every slice's done to
-zero, so a started operation stays busy. The rest of this section gives what
-the other units of the slice must do to connect it.
-
-Scan pass. ``hyl_tag_arb`` gets the walker as requester 40 (pass ID 40) in a
-fourth class below ``REQ``, with pass kind ``SCAN`` (3'd6). ``m_scan_ready``
-is that requester's grant. The scan obeys the same-set and tag-bank rules,
-uses no data bank (``DUSE_NONE``) and is never the subject of a wake event.
-In S1 it reads the tag columns of its bank, and in the non-inclusive build
-the filter row too, and takes its locked bit from the lock mask formed there
-(the LLC lock mask, or the filter lock mask of ``hyl_filter_ctl`` for a
-filter way). In S2 the visited way's entry is selected in place of the
-compare's hit way. In decide the line is rebuilt with ``line_of``, as the
-victim stage does, and the result is registered, so ``s_scan_rsp_valid`` is
-high in the scan's write-stage cycle. A scan does not join a line list, calls
-no action from the coherence engine, writes no tag, replacement or filter
-row, queues no snoop, counts in no event and is not reported on the commit
-hook. Results leave in grant order, at most eight cycles after the grant,
-which is the walker's limit of scans in flight.
+Scan pass. The walker is a requester of its own on ``hyl_tag_arb`` with pass
+ID 40 and pass kind ``SCAN`` (3'd6). It is granted only in a cycle in which
+no tracker entry or writeback slot is eligible, it obeys the same-set and
+tag-bank rules, and it reserves no data bank. A scan carries its way and its
+array in the line register above the set bits, so no stage register is
+added for them. The tracker never sees a scan. ``s1_valid`` and ``w_valid``
+stay low for it, and the decide stage drives no data read, replacement
+update or filter write. In S1 the scan reads the tag row of its bank (and the
+filter row), and in S2 the visited way takes the place of the compare's hit
+way. The locked bit is the LLC lock mask formed in S1, with the victim
+writer's way and the ways of filter victims under back-invalidation, or for
+a filter way the filter lock mask of ``hyl_filter_ctl``. In decide the line
+is rebuilt with ``line_of`` and stored in the write stage's line register,
+so the result (``s_scan_rsp_*``) is valid in the scan's write-stage cycle,
+four cycles after its grant and in grant order.
 
 Tracker. The walker's request enters the lowest free entry like a fabric
-request, with agent 9 (``HYL_MAINT_AGENT``), the reserved request opcodes
-3'd3 for a clean and 3'd7 for a flush, txid 0 and class 0. Only one of the
-two is taken per cycle. When both are waiting, a turn bit alternates between
-them, so ``s_req_ready`` is low in a cycle in which the maintenance request
-is taken. The entry joins its line's list on arrival, so a core request and
-a maintenance transaction on one line are served in arrival order. The
-commit hook reports txn 12 or 13 for agent 9 and grant none. The entry
-retires after its commit once its writeback buffer entry has been sent or
-cancelled, with no CompAck, and the tracker pulses ``s_maint_retire`` in the
-cycle of the retirement. Retirements are reported one per cycle already, so
-one pulse never stands for two entries.
+request, with agent 9 (``HYL_MAINT_AGENT``), request opcode 3'd3 for a
+clean or 3'd7 for a flush, txid 0 and class 0. When both the fabric and the
+walker have a request, ``maint_turn_reg`` gives the entry to each in turn,
+and ``s_req_ready`` is low in a cycle in which the walker's request is
+taken. The entry joins its line's list on arrival, so a core request and a
+maintenance transaction on one line are served in arrival order. A
+maintenance entry asks for no data bank on its first pass, because it never
+reads the LLC into its own slot.
 
-Coherence engine and filter actions. The rows of the specification
-("Maintenance", "Transactions") become actions of the ``REQ`` and
-``SNPDONE`` passes of an agent-9 entry, in ``hyl_coh_engine`` for the
-inclusive build and ``hyl_filter_actions`` for the other.
+A maintenance entry retires after its commit once its writeback buffer
+entry has been sent or cancelled. The retirement takes a cycle in which
+neither a CompAck nor a writeback slot retires, and a maintenance
+retirement that has waited a cycle holds the next CompAck back, so it is
+not starved. The tracker pulses ``s_maint_retire`` in the cycle of the
+retirement, and a retirement of an entry that holds a way wakes the waiters
+of its set like a CompAck.
 
-- The ``REQ`` pass looks the line up. It holds the LLC way (and the filter
-  way) it finds until it retires, so no fill takes the way while its data is
-  being read. It reserves a writeback buffer entry when the LLC copy is dirty
-  or an exclusive owner is snooped, and parks on ``WB`` otherwise. A clean
-  with an exclusive owner queues SnpOnce to it, and a flush queues SnpInv to
-  every core of the vector. With nothing to snoop it goes on as the
-  ``SNPDONE`` pass would.
-- Dirty snoop data goes straight into the reserved writeback buffer slot, as
-  it does for a victim.
-- The ``SNPDONE`` pass decides. With dirty snoop data, the buffer entry is
-  sent, and a clean of a line in the LLC also writes the data array from
-  that slot and writes the tag with dirty clear. Without it, an LLC dirty
-  copy is read into the buffer slot by a ``VICT`` pass and sent. Otherwise
-  the reservation is cancelled. A clean writes the tag with dirty clear and
-  presence unchanged. A flush writes the LLC way invalid and frees the filter
-  entry. The replacement row is not written.
-- A clean's send must follow the data array write's second buffer read, so
-  that the slot is not reused under it.
+Transactions. A maintenance transaction runs like the victim of a miss,
+with its own line as the victim and without a memory read. The first
+(``REQ``) pass of an agent-9 entry decides as follows, in
+``hyl_coh_engine`` for the inclusive build and in ``hyl_filter_actions``
+for the other.
 
-Memory handler fence. ``m_fence_start`` takes a snapshot, one bit per
-writeback buffer entry in ``SENT`` (the send of the same cycle included) and
-one bit per valid pending write. When the port takes the write of a marked
-buffer entry, its pending-write entry is marked in turn. A mark clears with
-the write response of its entry. ``s_fence_done`` pulses in the first cycle
-after the start in which no mark is left. Writes sent after the snapshot are
-not waited for, so a stream of victim writes cannot hold the fence off.
-Because the walker starts the fence only after its last transaction has
-retired, and a transaction retires only once its buffer entry is sent, every
-write the walk caused is in the snapshot. A write error raises
-``wr_err_event`` in the cycle of its response, which is at least one cycle
-before the mark clears, so the register block sees the error while BUSY is
-still set.
+=====================================  ==================================================
+State at the pass                      Action
+=====================================  ==================================================
+LLC way or filter way locked           ``PARK`` on the set, retried on a wake event
+Nothing to snoop and nothing dirty     ``GRANT`` at once. A flush writes the LLC way
+                                       invalid. The inclusive clean rewrites the tag
+                                       unchanged, which reports the presence.
+A holder to snoop or dirty LLC data    ``MISS`` holding the LLC way and the filter way,
+                                       with a writeback buffer entry when the LLC copy
+                                       is dirty or an exclusive owner is snooped
+=====================================  ==================================================
+
+A clean snoops only an exclusive owner, with SnpOnce, and a flush sends
+SnpInv to every core of the vector. The snoops are queued by the write
+stage as the entry's own job, and the snoop count comes with the pass,
+because there is no victim re-read. The pipeline keeps the write way on the
+hit way and sends no re-read for an agent-9 miss. From then on the entry
+uses the victim machinery of ``PH_MISS``. Dirty snoop data goes into the
+reserved writeback buffer slot, and without it a dirty LLC copy is read
+into the slot by a ``VICT`` pass.
+
+The last pass is a ``FILL`` pass of the agent-9 entry. It writes the tag
+(dirty bit clear for a clean, invalid for a flush), frees the filter entry
+of a flush, commits with grant "none" and leaves the replacement row alone.
+A clean that got dirty snoop data also writes the LLC copy from the
+writeback buffer slot in this pass (``da_wr_slot`` follows ``w_maint``). The
+entry sends or cancels its buffer entry only after the last pass has left
+the write stage, so the slot cannot be reused before the data array write
+has read it. The commit reports the presence and exclusive bit left in the
+tag or the filter, and an LLC dirty bit of 0.
+
+Memory handler fence. ``fence_start`` marks every writeback buffer entry
+that is ``SENT`` after this cycle and every pending write that is valid
+after it, so a send or a port acceptance in the cycle of the start is
+included. When the port takes the write of a marked buffer entry, its new
+pending-write entry is marked in turn, and a mark clears with the write
+response of its entry. ``fence_done`` is high in the first cycle after the
+start in which no mark is left. Writes sent after the snapshot are not
+waited for, so a stream of victim writes cannot hold the fence off. Because
+the walker starts the fence only after its last transaction has retired,
+and a transaction retires only once its buffer entry is sent, every write
+the walk caused is in the snapshot. A write error raises ``wr_err_event``
+in the cycle of its response, which is at least one cycle before the mark
+clears, so the register block sees the error while BUSY is still set.
 
 Slice and top. ``hyl_slice`` takes the ``maint_*`` broadcast as inputs, like
-the ``cfg_*`` signals, and drives ``maint_done``. The top connects them to
-``u_apb_regs`` in place of the tie-off. The walker's checker then goes into
-the testbench file list.
+the ``cfg_*`` signals, and drives ``maint_done``, which the top connects to
+``u_apb_regs``. The walker's checker is in the testbench file list.
 
 Synthesis of the walker on its own (``make synth-inc`` and
 ``make synth-noninc`` with ``TOP=hyl_maint_walker``, its own file list and
 ``syn/hyl_slice.sdc``) reported 79 flops in both builds (cursor, counters and
 the request register) and no negative slack against the 2.5 ns clock. The
-non-inclusive slice stood at 7,798 flops in the last full synthesis, so the
-walker and the changes above together must stay near 200 flops to keep it
-under the 8,000-flop limit.
+other flops that maintenance adds to a slice were counted from the RTL and
+not synthesized.
+
+====================  =====  ==============================================
+Unit                  Flops  Registers
+====================  =====  ==============================================
+``hyl_maint_walker``  79     Synthesized figure
+``hyl_mem_handler``   33     Fence marks (8 buffer entries, 24 pending
+                             writes) and ``fence_active_reg``
+``hyl_tag_pipe``      12     Scan result (valid, hit, lock, way, array),
+                             ``w_maint_reg`` and ``w_wb_index_reg``
+``hyl_tracker``       2      ``maint_turn_reg`` and ``maint_aged_reg``
+``hyl_filter_pipe``   1      Filter scan's lock bit (non-inclusive build)
+Total                 126    127 in the non-inclusive build
+====================  =====  ==============================================
+
+Against the last full synthesis (7,407 and 7,798 flops a slice) this gives
+about 7,533 and 7,925, under the 8,000-flop limit, before the flops of the
+I/O home side.
 
 Fabric
 ------
