@@ -192,6 +192,7 @@ module hyl_tracker #(
   wire [NUM_ALL-1:0] e_wb_reserved;
   wire [NUM_ALL-1:0] e_direct_want;
   wire [NUM_ALL-1:0] e_ack_block;
+  reg io_aged_reg;
   wire [NUM_ALL-1:0] e_snp_data;
   wire [NUM_ALL-1:0] e_snp_dirty;
   wire [NUM_ALL-1:0] e_snp_kept;
@@ -199,6 +200,8 @@ module hyl_tracker #(
   wire [NUM_ALL-1:0] e_fill_err;
   wire [1:0] e_grant[0:NUM_ALL-1];
   wire [NUM_ALL-1:0] e_retire_req;
+  wire [NUM_ALL-1:0] e_io_ended;
+  wire [NUM_ALL-1:0] e_io_retire_want;
   wire [NUM_ALL-1:0] e_joined;
   // List heads and predecessors are read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
@@ -219,8 +222,8 @@ module hyl_tracker #(
 
   // Fields that name this slice, and the sources of snoop responses, are not needed
   wire unused_fields = &{
-    1'b0, ursp_body[`HYL_URSP_ENTRY], ursp_body[`HYL_URSP_SLICE], srsp_src,
-    srsp_body[`HYL_SRSP_SLICE], udat_src[`HYL_AGENT_W-1], udat_body[`HYL_UDAT_SLICE]
+    1'b0, ursp_body[`HYL_URSP_SLICE], srsp_src, srsp_body[`HYL_SRSP_SLICE],
+    udat_src[`HYL_AGENT_W-1], udat_body[`HYL_UDAT_SLICE]
   };
 
   // Request allocation
@@ -247,6 +250,11 @@ module hyl_tracker #(
   wire ursp_slot_free = !e_valid[ursp_slot];
   assign s_ursp_ready = init_done && (!ursp_is_evict || ursp_slot_free);
   wire ursp_alloc = s_ursp_valid && s_ursp_ready && ursp_is_evict;
+
+  // IoCommit and IoCancel name their entry
+  wire io_end_take = s_ursp_valid && s_ursp_ready && !ursp_is_evict;
+  wire [`HYL_ENTRY_W-1:0] io_end_entry = ursp_body[`HYL_URSP_ENTRY];
+  wire io_end_cancel = ursp_op == `HYL_URSP_IO_CANCEL;
 
   reg [`HYL_NUM_CORES-1:0] alloc_late_reg;
   reg [`HYL_NUM_CORES-1:0] alloc_late_next;
@@ -340,8 +348,7 @@ module hyl_tracker #(
 
   reg [`HYL_NUM_CORES-1:0] free_aged_reg;
   wire free_aged = |(free_late_reg & free_aged_reg);
-  reg maint_aged_reg;
-  wire ack_ok = !e_ack_block[srsp_id] && !free_aged && !maint_aged_reg;
+  wire ack_ok = !e_ack_block[srsp_id] && !free_aged && !io_aged_reg;
   assign s_srsp_ready = !srsp_comp_ack || ack_ok;
   wire srsp_accept = s_srsp_valid && s_srsp_ready;
   wire comp_ack_take = srsp_accept && srsp_comp_ack;
@@ -372,37 +379,38 @@ module hyl_tracker #(
     end
   end
 
-  // Maintenance entries retire in a cycle that no other retirement takes,
-  // and one that has waited holds the next CompAck back
-  reg [`HYL_ID_W-1:0] maint_retire_id;
+  // An I/O write retires after its IoDone, and a maintenance entry after its
+  // commit, in a cycle without another retirement. One that has waited a
+  // cycle holds CompAcks back.
+  wire [NUM_ENT-1:0] late_retire_want = e_io_retire_want[NUM_ENT-1:0] | e_retire_req[NUM_ENT-1:0];
+  reg [`HYL_ENTRY_W-1:0] io_retire_entry;
   always @(*) begin
-    maint_retire_id = {`HYL_ID_W{1'b0}};
+    io_retire_entry = {`HYL_ENTRY_W{1'b0}};
     for (i = NUM_ENT - 1; i >= 0; i = i - 1) begin
-      if (e_retire_req[i]) begin
-        maint_retire_id = i[`HYL_ID_W-1:0];
+      if (late_retire_want[i]) begin
+        io_retire_entry = i[`HYL_ENTRY_W-1:0];
       end
     end
   end
-  wire maint_retire_any = |e_retire_req[NUM_ENT-1:0];
-  wire maint_retire = maint_retire_any && !comp_ack_take && !slot_retire;
-  assign m_maint_retire = maint_retire;
+  wire io_retire_any = |late_retire_want;
+  wire io_retire = io_retire_any && !comp_ack_take && !slot_retire;
+  wire [`HYL_ID_W-1:0] io_retire_id = {1'b0, io_retire_entry};
+  assign m_maint_retire = io_retire && e_retire_req[io_retire_id];
 
   always @(posedge clk) begin
     if (rst) begin
-      maint_aged_reg <= 1'b0;
+      io_aged_reg <= 1'b0;
     end else begin
-      maint_aged_reg <= maint_retire_any && !maint_retire;
+      io_aged_reg <= io_retire_any && !io_retire;
     end
   end
 
-  // Entry retirements, by CompAck or by a maintenance entry
-  wire ret0_valid = comp_ack_take || maint_retire;
-  wire [`HYL_ID_W-1:0] ret0_id = comp_ack_take ? srsp_id : maint_retire_id;
-
-  assign retire_valid = ret0_valid || slot_retire;
-  assign retire_entry = slot_retire ? slot_retire_id : ret0_id;
-  assign rel_valid = ret0_valid && e_holds[ret0_id];
-  assign rel_set = e_line[ret0_id][SET_W-1:0];
+  assign retire_valid = comp_ack_take || slot_retire || io_retire;
+  assign retire_entry = slot_retire ? slot_retire_id : io_retire ? io_retire_id :
+      {1'b0, srsp_entry};
+  wire [`HYL_ID_W-1:0] rel_id = io_retire ? io_retire_id : srsp_id;
+  assign rel_valid = (comp_ack_take || io_retire) && e_holds[rel_id];
+  assign rel_set = e_line[rel_id][SET_W-1:0];
 
   // Upstream data: writebacks into the core's incoming slot, snoop data into
   // the entry's slot, or into its writeback buffer entry for a victim
@@ -437,8 +445,8 @@ module hyl_tracker #(
     end
   end
   wire tail_found = |tail_match;
-  wire tail_retires = (ret0_valid && (tail_id == ret0_id)) ||
-      (slot_retire && (tail_id == slot_retire_id));
+  wire tail_retires = (comp_ack_take && (tail_id == {1'b0, srsp_entry})) ||
+      (slot_retire && (tail_id == slot_retire_id)) || (io_retire && (tail_id == io_retire_id));
   wire join_head = !tail_found || tail_retires;
   assign s1_head = !s1_first || join_head;
 
@@ -456,8 +464,9 @@ module hyl_tracker #(
   end
   wire arrival_behind_s1 = s1_first && (s1_line == arrival_line);
   wire [`HYL_ID_W-1:0] arrival_pred = arrival_behind_s1 ? s1_id : arrival_tail;
-  wire arrival_tail_retires = (ret0_valid && (arrival_tail == ret0_id)) ||
-      (slot_retire && (arrival_tail == slot_retire_id));
+  wire arrival_tail_retires = (comp_ack_take && (arrival_tail == {1'b0, srsp_entry})) ||
+      (slot_retire && (arrival_tail == slot_retire_id)) ||
+      (io_retire && (arrival_tail == io_retire_id));
   wire arrival_head = !arrival_behind_s1 && (!(|arrival_match) || arrival_tail_retires);
   wire arrival_untail = entry_alloc && !arrival_behind_s1 && (|arrival_match) &&
       !arrival_tail_retires;
@@ -731,6 +740,9 @@ module hyl_tracker #(
       (wback_any ? {2'b00, wback_core} : comp_entry);
   wire [`HYL_ID_W-1:0] drsp_id = {1'b0, drsp_index};
   assign m_drsp_valid = drsp_held_reg || wback_any || comp_any;
+  // Comp answers an Upgrade, IoReady and IoDone an I/O write
+  wire [1:0] drsp_op = !e_op[drsp_id][2] ? `HYL_DRSP_COMP :
+      e_io_ended[drsp_id] ? `HYL_DRSP_IO_DONE : `HYL_DRSP_IO_READY;
   wire drsp_send = m_drsp_valid && m_drsp_ready;
   assign m_drsp_flit = drsp_wback ? {
     {1'b0, drsp_index[`HYL_CORE_W-1:0]},
@@ -739,9 +751,7 @@ module hyl_tracker #(
     MY_SLICE,
     {`HYL_TXID_W{1'b0}},
       `HYL_DRSP_WB_ACK
-      } : {e_agent[drsp_id], 1'b0, drsp_index, MY_SLICE, e_txid[drsp_id],
-      `HYL_DRSP_COMP
-      };
+      } : {e_agent[drsp_id], 1'b0, drsp_index, MY_SLICE, e_txid[drsp_id], drsp_op};
 
   always @(*) begin
     wback_next = wback_reg;
@@ -788,6 +798,7 @@ module hyl_tracker #(
       commit_presence_in;
 
   // Entries and slots
+  wire [`HYL_ID_W-1:0] ret0_id = {1'b0, srsp_entry};
   wire [`HYL_ID_W-1:0] join_pred = tail_id;
   wire [NUM_ALL-1:0] slot_hold = {alloc_late_reg, {NUM_ENT{1'b0}}};
   wire [NUM_ALL-1:0] entry_want;
@@ -857,10 +868,10 @@ module hyl_tracker #(
           .untail((s1_first && tail_found && !tail_retires && (tail_id == ID)) ||
               (arrival_untail && (arrival_tail == ID)) ||
               (entry_alloc && arrival_behind_s1 && (s1_id == ID))),
-          .ret0_valid(ret0_valid),
+          .ret0_valid(comp_ack_take),
           .ret0_id(ret0_id),
-          .ret1_valid(slot_retire),
-          .ret1_id(slot_retire_id),
+          .ret1_valid(slot_retire || io_retire),
+          .ret1_id(slot_retire ? slot_retire_id : io_retire_id),
           .w_take(w_valid && (w_id == ID)),
           .w_act(w_final_act),
           .w_reason(w_final_reason),
@@ -905,9 +916,11 @@ module hyl_tracker #(
           .comp_sent(!IS_WB && drsp_send && !drsp_wback && (drsp_index == ID[`HYL_ENTRY_W-1:0])),
           .commit_take(commit_valid && (commit_id == ID)),
           .commit_err(commit_read_err),
-          .comp_ack((comp_ack_take && mine_srsp) ||
-              (!IS_WB && maint_retire && (maint_retire_id == ID))),
+          .comp_ack(comp_ack_take && mine_srsp),
           .slot_done(IS_WB && slot_retire && (slot_retire_id == ID)),
+          .io_end_take(!IS_WB && io_end_take && (io_end_entry == ID[`HYL_ENTRY_W-1:0])),
+          .io_cancel(io_end_cancel),
+          .io_retire(!IS_WB && io_retire && (io_retire_id == ID)),
           .valid(e_valid[g]),
           .line(e_line[g]),
           .agent(e_agent[g]),
@@ -944,7 +957,9 @@ module hyl_tracker #(
           .comp_mode(e_comp_mode[g]),
           .fill_err(e_fill_err[g]),
           .grant(e_grant[g]),
-          .retire_req(e_retire_req[g])
+          .retire_req(e_retire_req[g]),
+          .io_ended(e_io_ended[g]),
+          .io_retire_want(e_io_retire_want[g])
       );
 
       assign req_want[g] = entry_want[g] && !slot_hold[g];
