@@ -511,12 +511,12 @@ maintenance entry asks for no data bank on its first pass, because it never
 reads the LLC into its own slot.
 
 A maintenance entry retires after its commit once its writeback buffer
-entry has been sent or cancelled. The retirement takes a cycle in which
-neither a CompAck nor a writeback slot retires, and a maintenance
-retirement that has waited a cycle holds the next CompAck back, so it is
-not starved. The tracker pulses ``s_maint_retire`` in the cycle of the
-retirement, and a retirement of an entry that holds a way wakes the waiters
-of its set like a CompAck.
+entry has been sent or cancelled. It shares the retirement path of the I/O
+writes, which takes a cycle in which neither a CompAck nor a writeback slot
+retires, and a retirement on that path that has waited a cycle holds the
+next CompAck back, so it is not starved. The tracker pulses
+``s_maint_retire`` in the cycle of the retirement, and a retirement of an
+entry that holds a way wakes the waiters of its set like a CompAck.
 
 Transactions. A maintenance transaction runs like the victim of a miss,
 with its own line as the victim and without a memory read. The first
@@ -588,13 +588,13 @@ Unit                  Flops  Registers
                              writes) and ``fence_active_reg``
 ``hyl_tag_pipe``      12     Scan result (valid, hit, lock, way, array),
                              ``w_maint_reg`` and ``w_wb_index_reg``
-``hyl_tracker``       2      ``maint_turn_reg`` and ``maint_aged_reg``
+``hyl_tracker``       1      ``maint_turn_reg``
 ``hyl_filter_pipe``   1      Filter scan's lock bit (non-inclusive build)
-Total                 126    127 in the non-inclusive build
+Total                 125    126 in the non-inclusive build
 ====================  =====  ==============================================
 
 Against the last full synthesis (7,407 and 7,798 flops a slice) this gives
-about 7,533 and 7,925, under the 8,000-flop limit, before the flops of the
+about 7,532 and 7,924, under the 8,000-flop limit, before the flops of the
 I/O home side.
 
 Fabric
