@@ -383,6 +383,7 @@ module hyl_tracker #(
   // commit, in a cycle without another retirement. One that has waited a
   // cycle holds CompAcks back.
   wire [NUM_ENT-1:0] late_retire_want = e_io_retire_want[NUM_ENT-1:0] | e_retire_req[NUM_ENT-1:0];
+  wire unused_slot_retire = &{1'b0, e_io_retire_want[NUM_ALL-1:NUM_ENT]};
   reg [`HYL_ENTRY_W-1:0] io_retire_entry;
   always @(*) begin
     io_retire_entry = {`HYL_ENTRY_W{1'b0}};
