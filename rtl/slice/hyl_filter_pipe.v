@@ -306,9 +306,13 @@ module hyl_filter_pipe #(
     end
   end
 
-  // The visited filter way of a scan
-  assign s2_scan_tag = sf_row_tag[s2_scan_way*TAG_W+:TAG_W];
-  assign s2_scan_hit = sf_row_valid[s2_scan_way[SF_WAY_W-1:0]];
+  // The visited filter way of a scan. The rows are padded to sixteen ways,
+  // and a way the filter does not have reads as locked and empty.
+  wire [16*TAG_W-1:0] s2_scan_tags = {{((16 - SF_WAYS) * TAG_W) {1'b0}}, sf_row_tag};
+  wire [15:0] s2_scan_valid = {{(16 - SF_WAYS) {1'b0}}, sf_row_valid};
+  wire [15:0] s1_scan_locked = {{(16 - SF_WAYS) {1'b1}}, s1_sf_locked};
+  assign s2_scan_tag = s2_scan_tags[s2_scan_way*TAG_W+:TAG_W];
+  assign s2_scan_hit = s2_scan_valid[s2_scan_way];
   assign s2_scan_locked = s2_scan_locked_reg;
 
   wire [15:0] s2_row_excl = {{(16 - SF_WAYS) {1'b0}}, sf_row_excl};
@@ -335,7 +339,7 @@ module hyl_filter_pipe #(
     s2_held_reg <= s1_held;
     s2_use_victim_way_reg <= s1_use_victim_way;
     s2_writer_read_reg <= s1_writer_read_reg;
-    s2_scan_locked_reg <= s1_sf_locked[s1_scan_way[SF_WAY_W-1:0]];
+    s2_scan_locked_reg <= s1_scan_locked[s1_scan_way];
 
     d_state_reg <= s2_state_reg;
     d_table_way_reg <= s2_table_way_reg;

@@ -397,7 +397,7 @@ module hyl_tracker #(
   wire io_retire_any = |late_retire_want;
   wire io_retire = io_retire_any && !comp_ack_take && !slot_retire;
   wire [`HYL_ID_W-1:0] io_retire_id = {1'b0, io_retire_entry};
-  assign m_maint_retire = io_retire && e_retire_req[io_retire_id];
+  assign m_maint_retire = io_retire && e_retire_req[io_retire_entry];
 
   always @(posedge clk) begin
     if (rst) begin
