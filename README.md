@@ -128,8 +128,10 @@ not fail the run. Every other gap is listed with its reason.
   its read port, while data-array traffic keeps one half busy most cycles.
   Separate buffer ports for memory traffic reached 91% in an experiment and
   are not built.
-- Maintenance (clean and flush by set and way or by address range) is not
-  built. Its registers read zero and refuse writes with PSLVERR.
+- Maintenance (clean and flush by set and way or by address range) runs in
+  every slice, but the suite has no top-level test of it yet, and the flops
+  it adds to a slice were counted from the RTL (doc/design.rst) and not
+  synthesized.
 - Mutant M018 (a writeback buffer reservation kept after the victim is
   settled, freed only at retirement) survives every test tried, because no
   test measures writeback-buffer occupancy, so it is left out of the CI run
