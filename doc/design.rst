@@ -436,6 +436,197 @@ and both are steered by the top two ID bits. The read ID is {slice within the
 port, entry} and the write ID is {slice within the port, pending-write
 index}.
 
+Maintenance
+~~~~~~~~~~~
+
+Each slice gets one ``hyl_maint_walker``. The register block broadcasts an
+operation to all eight walkers with a one-cycle ``maint_start`` and keeps the
+operands in its own registers, which cannot be written while the operation
+runs. Each walker walks its own slice and pulses ``maint_done`` once, and the
+register block sets DONE when it has collected all eight pulses.
+
+The walker steps a cursor over (array, way, set). In the non-inclusive build
+it takes the filter ways first, then the LLC ways, and for each way it runs
+through all walked sets. Consecutive visits therefore land in consecutive
+sets, which are in different banks, and once more than four sets are walked
+the same-set rule lets a new visit into the pipeline in nearly every cycle. Putting
+the filter ways first matters. A line can move from the filter into the LLC
+(a WriteBack that allocates) during the walk, but never the other way round
+with dirty data, so a line that leaves its filter way before the visit is
+still met in its LLC way later.
+
+Each visit is a read-only scan pass. The result comes back in grant order
+with the way's valid bit, its lock bit and its line address. A valid, unlocked
+line that the operation selects is loaded into the walker's request register
+and offered to the tracker. A result that cannot be used moves the cursor back
+to its own visit and drops every result still in flight behind it, which the
+walker counts in ``discard_reg``. That happens for two reasons:
+
+- The way is locked. The walker also pauses for 16 cycles, so that a way
+  held for a long time (a miss waiting for memory) does not fill the pipeline
+  with scans.
+- The request register is busy or four transactions are in flight. The
+  cursor then waits until a transaction retires.
+
+This keeps the walker free of any store of pending lines. Every visit is
+completed exactly once and in cursor order, so the walk needs no record of
+what it has seen. The rescans cost only pipeline cycles that nothing else
+wanted.
+
+A walker is done when its cursor has passed the last visit, no scan is in
+flight, the request register is empty and all of its transactions have
+retired. It then starts the memory handler's fence and pulses
+``maint_done`` in the cycle after the fence reports.
+
+=================  ======  ==========  ============================================
+Port               Dir     Width       Meaning
+=================  ======  ==========  ============================================
+init_done          in      1           Slice initialized, scans are held until then
+maint_start        in      1           One-cycle start of an operation
+maint_flush        in      1           1 flush, 0 clean, stable while busy
+maint_range        in      1           1 by range, 0 by set and way
+maint_first_set    in      SET_W       First walked set (set and way)
+maint_last_set     in      SET_W       Last walked set (set and way)
+maint_llc_ways     in      16          Walked LLC ways (set and way)
+maint_filter_ways  in      12          Walked filter ways (set and way)
+maint_first_line   in      42          First line of the range
+maint_last_line    in      42          Last line of the range
+maint_done         out     1           One-cycle pulse, this slice has finished
+m_scan_valid       out     1           Scan pass wanted, a request level like an
+                                       entry's ``req_want``
+m_scan_ready       in      1           The pass arbiter grants the scan this cycle
+m_scan_set         out     SET_W       Set of the visit
+m_scan_way         out     4           Way of the visit
+m_scan_filter      out     1           1 for a filter way, 0 for an LLC way
+s_scan_rsp_valid   in      1           Result of the oldest granted scan
+s_scan_rsp_set     in      SET_W       Its set, way and array, echoed
+s_scan_rsp_way     in      4
+s_scan_rsp_filter  in      1
+s_scan_rsp_hit     in      1           LLC way valid, or filter vector not empty
+s_scan_rsp_locked  in      1           The way is held by a tracker entry
+s_scan_rsp_line    in      42          Line held by the way, when hit
+m_maint_valid      out     1           Maintenance transaction offered
+m_maint_ready      in      1           The tracker takes it this cycle
+m_maint_line       out     42          Its line
+m_maint_flush      out     1           1 flush (txn 13), 0 clean (txn 12)
+s_maint_retire     in      1           One maintenance entry retired this cycle
+m_fence_start      out     1           One-cycle start of the memory write fence
+s_fence_done       in      1           One-cycle pulse, the fence has drained
+=================  ======  ==========  ============================================
+
+Scan pass. The walker is a requester of its own on ``hyl_tag_arb`` with pass
+ID 40 and pass kind ``SCAN`` (3'd6). It is granted only in a cycle in which
+no tracker entry or writeback slot is eligible, it obeys the same-set and
+tag-bank rules, and it reserves no data bank. A scan carries its way and its
+array in the line register above the set bits, so no stage register is
+added for them. The tracker never sees a scan. ``s1_valid`` and ``w_valid``
+stay low for it, and the decide stage drives no data read, replacement
+update or filter write. In S1 the scan reads the tag row of its bank (and the
+filter row), and in S2 the visited way takes the place of the compare's hit
+way. The locked bit is the LLC lock mask formed in S1, with the victim
+writer's way and the ways of filter victims under back-invalidation, or for
+a filter way the filter lock mask of ``hyl_filter_ctl``. In decide the line
+is rebuilt with ``line_of`` and stored in the write stage's line register,
+so the result (``s_scan_rsp_*``) is valid in the scan's write-stage cycle,
+four cycles after its grant and in grant order.
+
+Tracker. The walker's request enters the lowest free entry like a fabric
+request, with agent 9 (``HYL_MAINT_AGENT``), request opcode 3'd3 for a
+clean or 3'd7 for a flush, txid 0 and class 0. When both the fabric and the
+walker have a request, ``maint_turn_reg`` gives the entry to each in turn,
+and ``s_req_ready`` is low in a cycle in which the walker's request is
+taken. The entry joins its line's list on arrival, so a core request and a
+maintenance transaction on one line are served in arrival order. A
+maintenance entry asks for no data bank on its first pass, because it never
+reads the LLC into its own slot.
+
+A maintenance entry retires after its commit once its writeback buffer
+entry has been sent or cancelled. It shares the retirement path of the I/O
+writes, which takes a cycle in which neither a CompAck nor a writeback slot
+retires, and a retirement on that path that has waited a cycle holds the
+next CompAck back, so it is not starved. The tracker pulses
+``s_maint_retire`` in the cycle of the retirement, and a retirement of an
+entry that holds a way wakes the waiters of its set like a CompAck.
+
+Transactions. A maintenance transaction runs like the victim of a miss,
+with its own line as the victim and without a memory read. The first
+(``REQ``) pass of an agent-9 entry decides as follows, in
+``hyl_coh_engine`` for the inclusive build and in ``hyl_filter_actions``
+for the other.
+
+=====================================  ==================================================
+State at the pass                      Action
+=====================================  ==================================================
+LLC way or filter way locked           ``PARK`` on the set, retried on a wake event
+Nothing to snoop and nothing dirty     ``GRANT`` at once. A flush writes the LLC way
+                                       invalid. The inclusive clean rewrites the tag
+                                       unchanged, which reports the presence.
+A holder to snoop or dirty LLC data    ``MISS`` holding the LLC way and the filter way,
+                                       with a writeback buffer entry when the LLC copy
+                                       is dirty or an exclusive owner is snooped
+=====================================  ==================================================
+
+A clean snoops only an exclusive owner, with SnpOnce, and a flush sends
+SnpInv to every core of the vector. The snoops are queued by the write
+stage as the entry's own job, and the snoop count comes with the pass,
+because there is no victim re-read. The pipeline keeps the write way on the
+hit way and sends no re-read for an agent-9 miss. From then on the entry
+uses the victim machinery of ``PH_MISS``. Dirty snoop data goes into the
+reserved writeback buffer slot, and without it a dirty LLC copy is read
+into the slot by a ``VICT`` pass.
+
+The last pass is a ``FILL`` pass of the agent-9 entry. It writes the tag
+(dirty bit clear for a clean, invalid for a flush), frees the filter entry
+of a flush, commits with grant "none" and leaves the replacement row alone.
+A clean that got dirty snoop data also writes the LLC copy from the
+writeback buffer slot in this pass (``da_wr_slot`` follows ``w_maint``). The
+entry sends or cancels its buffer entry only after the last pass has left
+the write stage, so the slot cannot be reused before the data array write
+has read it. The commit reports the presence and exclusive bit left in the
+tag or the filter, and an LLC dirty bit of 0.
+
+Memory handler fence. ``fence_start`` marks every writeback buffer entry
+that is ``SENT`` after this cycle and every pending write that is valid
+after it, so a send or a port acceptance in the cycle of the start is
+included. When the port takes the write of a marked buffer entry, its new
+pending-write entry is marked in turn, and a mark clears with the write
+response of its entry. ``fence_done`` is high in the first cycle after the
+start in which no mark is left. Writes sent after the snapshot are not
+waited for, so a stream of victim writes cannot hold the fence off. Because
+the walker starts the fence only after its last transaction has retired,
+and a transaction retires only once its buffer entry is sent, every write
+the walk caused is in the snapshot. A write error raises ``wr_err_event``
+in the cycle of its response, which is at least one cycle before the mark
+clears, so the register block sees the error while BUSY is still set.
+
+Slice and top. ``hyl_slice`` takes the ``maint_*`` broadcast as inputs, like
+the ``cfg_*`` signals, and drives ``maint_done``, which the top connects to
+``u_apb_regs``. The walker's checker is in the testbench file list.
+
+Synthesis of the walker on its own (``make synth-inc`` and
+``make synth-noninc`` with ``TOP=hyl_maint_walker``, its own file list and
+``syn/hyl_slice.sdc``) reported 79 flops in both builds (cursor, counters and
+the request register) and no negative slack against the 2.5 ns clock. The
+other flops that maintenance adds to a slice were counted from the RTL and
+not synthesized.
+
+====================  =====  ==============================================
+Unit                  Flops  Registers
+====================  =====  ==============================================
+``hyl_maint_walker``  79     Synthesized figure
+``hyl_mem_handler``   33     Fence marks (8 buffer entries, 24 pending
+                             writes) and ``fence_active_reg``
+``hyl_tag_pipe``      12     Scan result (valid, hit, lock, way, array),
+                             ``w_maint_reg`` and ``w_wb_index_reg``
+``hyl_tracker``       1      ``maint_turn_reg``
+``hyl_filter_pipe``   1      Filter scan's lock bit (non-inclusive build)
+Total                 125    126 in the non-inclusive build
+====================  =====  ==============================================
+
+Against the last full synthesis (7,407 and 7,798 flops a slice) this gives
+about 7,532 and 7,924, under the 8,000-flop limit, before the flops of the
+I/O home side.
+
 Fabric
 ------
 
@@ -599,8 +790,20 @@ which wakes the set waiters of all slices and counts as a wake event for the
 passes in flight. Each slice drives an eight-bit event vector. The per-cycle
 sum over the slices is registered before the 32-bit add, which keeps the
 population count out of the adder path and is why the counts trail by two
-cycles. The maintenance walker of the plan is not built, and its registers
-are reserved.
+cycles.
+
+The maintenance registers drive the walkers directly. The operands stay in
+their registers for the whole operation, because every write to them is
+refused while BUSY is set, so the slices read them without a copy of their
+own. A start is checked against the operands already written: set-and-way
+sets below ``2**SET_W`` and in order, and filter ways the build has, or a
+range whose first line is not above its last. An accepted start raises
+``maint_start`` for one cycle from a register, clears the eight per-slice
+done bits, and sets BUSY. Each ``maint_done`` pulse sets its slice's bit, and
+the cycle in which the last one arrives clears BUSY and sets DONE and
+IRQ_STATUS bit 2 at the next edge. WR_ERR collects ``mem_wr_err`` of every
+slice while BUSY is set. The operand fan-out to eight slices is static during
+a walk, so it can be timed as a multicycle path if it ever needs to be.
 
 Reset and initialization
 ------------------------
@@ -951,11 +1154,6 @@ before the RTL was written. The RTL differs from it as follows.
   data array and on its buffer port.
 - The SRAM macro for each array is chosen by placed area, which puts the
   inclusive tag entry in a 64-bit macro word and pads the filter's NRU row.
-
-The following parts of the plan are not built.
-
-- The maintenance walker (``hyl_maint_walker``) does not exist, as the
-  specification states ("Maintenance").
 
 What was run
 ------------

@@ -217,6 +217,19 @@ module hyl_llc_top #(
   wire [NS*ECC_ROW_W-1:0] slice_ecc_err_row;
   wire [NS-1:0] slice_mem_wr_err;
 
+  // Maintenance broadcast and per-slice completion
+  localparam FILTER_WAYS = 12;
+  wire maint_start;
+  wire maint_flush;
+  wire maint_range;
+  wire [SET_W-1:0] maint_first_set;
+  wire [SET_W-1:0] maint_last_set;
+  wire [`HYL_WAYS-1:0] maint_llc_ways;
+  wire [FILTER_WAYS-1:0] maint_filter_ways;
+  wire [`HYL_LINE_W-1:0] maint_first_line;
+  wire [`HYL_LINE_W-1:0] maint_last_line;
+  wire [NS-1:0] slice_maint_done;
+
   genvar i;
   genvar p;
 
@@ -284,9 +297,10 @@ module hyl_llc_top #(
   generate
     for (i = 0; i < NS; i = i + 1) begin : g_slice
       hyl_slice #(
-          .SLICE_ID (i),
-          .INCLUSIVE(INCLUSIVE),
-          .SET_W    (SET_W)
+          .SLICE_ID   (i),
+          .INCLUSIVE  (INCLUSIVE),
+          .SET_W      (SET_W),
+          .FILTER_WAYS(FILTER_WAYS)
       ) u_slice (
           .clk              (clk),
           .rst              (rst),
@@ -335,6 +349,16 @@ module hyl_llc_top #(
           .cfg_io_mask      (cfg_io_mask),
           .cfg_repl_mode    (cfg_repl_mode),
           .cfg_mask_update  (cfg_mask_update),
+          .maint_start      (maint_start),
+          .maint_flush      (maint_flush),
+          .maint_range      (maint_range),
+          .maint_first_set  (maint_first_set),
+          .maint_last_set   (maint_last_set),
+          .maint_llc_ways   (maint_llc_ways),
+          .maint_filter_ways(maint_filter_ways),
+          .maint_first_line (maint_first_line),
+          .maint_last_line  (maint_last_line),
+          .maint_done       (slice_maint_done[i]),
           .evt              (slice_evt[i*`HYL_EVT_W+:`HYL_EVT_W]),
           .ecc_err_valid    (slice_ecc_err_valid[i]),
           .ecc_err_bank     (slice_ecc_err_bank[i*ECC_BANK_W+:ECC_BANK_W]),
@@ -464,27 +488,41 @@ module hyl_llc_top #(
   );
 
   // Configuration registers
-  hyl_apb_regs u_apb_regs (
-      .clk            (clk),
-      .rst            (rst),
-      .s_apb_psel     (s_apb_psel),
-      .s_apb_penable  (s_apb_penable),
-      .s_apb_pwrite   (s_apb_pwrite),
-      .s_apb_paddr    (s_apb_paddr),
-      .s_apb_pwdata   (s_apb_pwdata),
-      .s_apb_prdata   (s_apb_prdata),
-      .s_apb_pready   (s_apb_pready),
-      .s_apb_pslverr  (s_apb_pslverr),
-      .irq            (irq),
-      .cfg_cos_masks  (cfg_cos_masks),
-      .cfg_io_mask    (cfg_io_mask),
-      .cfg_repl_mode  (cfg_repl_mode),
-      .cfg_mask_update(cfg_mask_update),
-      .evt            (slice_evt),
-      .ecc_err_valid  (slice_ecc_err_valid),
-      .ecc_err_bank   (slice_ecc_err_bank),
-      .ecc_err_row    (slice_ecc_err_row),
-      .mem_wr_err     (slice_mem_wr_err)
+  hyl_apb_regs #(
+      .INCLUSIVE  (INCLUSIVE),
+      .SET_W      (SET_W),
+      .FILTER_WAYS(FILTER_WAYS)
+  ) u_apb_regs (
+      .clk              (clk),
+      .rst              (rst),
+      .s_apb_psel       (s_apb_psel),
+      .s_apb_penable    (s_apb_penable),
+      .s_apb_pwrite     (s_apb_pwrite),
+      .s_apb_paddr      (s_apb_paddr),
+      .s_apb_pwdata     (s_apb_pwdata),
+      .s_apb_prdata     (s_apb_prdata),
+      .s_apb_pready     (s_apb_pready),
+      .s_apb_pslverr    (s_apb_pslverr),
+      .irq              (irq),
+      .cfg_cos_masks    (cfg_cos_masks),
+      .cfg_io_mask      (cfg_io_mask),
+      .cfg_repl_mode    (cfg_repl_mode),
+      .cfg_mask_update  (cfg_mask_update),
+      .evt              (slice_evt),
+      .ecc_err_valid    (slice_ecc_err_valid),
+      .ecc_err_bank     (slice_ecc_err_bank),
+      .ecc_err_row      (slice_ecc_err_row),
+      .mem_wr_err       (slice_mem_wr_err),
+      .maint_start      (maint_start),
+      .maint_flush      (maint_flush),
+      .maint_range      (maint_range),
+      .maint_first_set  (maint_first_set),
+      .maint_last_set   (maint_last_set),
+      .maint_llc_ways   (maint_llc_ways),
+      .maint_filter_ways(maint_filter_ways),
+      .maint_first_line (maint_first_line),
+      .maint_last_line  (maint_last_line),
+      .maint_done       (slice_maint_done)
   );
 
 endmodule
