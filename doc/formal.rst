@@ -50,7 +50,8 @@ hyl_fifo            DEPTH 1, 2, 3, 4 and 8, WIDTH 4
 hyl_rr_arb          N 4, 9 and 16
 hyl_fabric_ingress  DEPTH 2 and 4, WIDTH 4
 hyl_fabric          every upstream class at a queue depth of 2
-hyl_fabric_match    CREDIT_W 6, LATENCY 3, destinations of 4 data credits
+hyl_fabric_match    CREDIT_W 6, LATENCY 3, destinations of 4 data credits (8 for
+                    progress)
 hyl_mem_handler     as built (8 writeback entries, 24 pending writes, 28 reads)
 hyl_io_order        4 entries with 2-bit IDs, 8 entries with 3-bit IDs
 hyl_io_bursts       4 bursts, 8-bit IDs
@@ -58,10 +59,10 @@ hyl_io_read         as built
 hyl_snoop_filter    SET_W 3 and 4, 12 ways
 ==================  ===============================================================
 
-The fabric's shipped depths are 4 for requests, snoop responses and data.
-The ingress queue itself is proved at depth 4, and the fabric proof adds the
-routing, the slice arbiters and the slice input registers at depth 2, where
-it runs in under a minute per class. In the fabric proof the tracked flit is
+The fabric ships with every ingress queue two deep. The ingress queue itself
+is proved at depths 2 and 4, and the fabric proof adds the routing, the
+slice arbiters and the slice input registers at depth 2, where it runs in
+under a minute per class. In the fabric proof the tracked flit is
 compared on its low 64 bits, which is the whole flit except for data beats.
 The fabric treats a flit as an opaque vector, so the other bits take the same
 path.
@@ -131,6 +132,12 @@ it is named below, and the others are in the ``*_fv_chk.sv`` checkers.
      - A match follows a request and names a real destination
      - ``a_requested``, ``a_known_dest``
      - ``hyl_fabric_chk.a_go_requested``, ``a_go_agent_valid``
+   * - hyl_fabric_match
+     - A slice that keeps asking for a destination gets its go within
+       2 x 9 + 1 cycles of its first request, while the destination has two
+       data credits whenever it is free
+     - ``a_matched_in_time``
+     - ``hyl_fabric_fv_chk.a_matched_in_time``
    * - hyl_mem_handler
      - A read is neither taken nor issued for a line with a write buffered or
        pending
@@ -197,69 +204,86 @@ The bound checkers check the same promises in simulation where they can
 Results
 -------
 
-The times below were measured by one run of ``make -C formal`` on two cores
-(5 min 36 s for the whole set). The cover tasks show reachability within the
-depth given.
+The results and times below come from one run of ``make formal`` with its
+two jobs on a machine that other work kept at a load average near 70 on
+eight cores. The run took 48 min 30 s, and 26 of the 32 tasks passed. The
+other six ran into the 600 s limit of their task, which counts as a failure.
+An earlier run on an idle machine took 5 min 36 s for the whole set, with
+no task over 102 s. We ran four of the six again on their own, still under
+load: ``hyl_fabric`` req passed in 412.1 s, ursp in 444.1 s and
+``hyl_fabric_match`` safety in 552.2 s, while ``hyl_fabric`` udat ran out of
+time again (604.3 s). ``hyl_mem_handler`` reach and ``hyl_io_read`` order
+were not run again. The cover tasks show reachability within the depth
+given.
 
-==================  ============  ==============================  ===============  ==================  ======  =======
-Unit                Task          Properties                      Engine           Kind                Result  Time
-==================  ============  ==============================  ===============  ==================  ======  =======
-hyl_fifo            depth1        order, no loss, count           abc pdr          unbounded           pass    2.1 s
-hyl_fifo            depth2        order, no loss, count           abc pdr          unbounded           pass    2.8 s
-hyl_fifo            depth3        order, no loss, count           abc pdr          unbounded           pass    3.3 s
-hyl_fifo            depth4        order, no loss, count           abc pdr          unbounded           pass    7.0 s
-hyl_fifo            depth8        order, no loss, count           abc pdr          unbounded           pass    25.6 s
-hyl_rr_arb          n4            grants, bounded wait            abc pdr          unbounded           pass    0.6 s
-hyl_rr_arb          n9            grants, bounded wait            abc pdr          unbounded           pass    0.9 s
-hyl_rr_arb          n16           grants, bounded wait            abc pdr          unbounded           pass    2.2 s
-hyl_rr_arb          n9_cover      longest wait reached            smtbmc yices     cover, depth 12     pass    1.1 s
-hyl_fabric_ingress  depth2        credits, no drop, order         abc pdr          unbounded           pass    0.8 s
-hyl_fabric_ingress  depth4        credits, no drop, order         abc pdr          unbounded           pass    2.6 s
-hyl_fabric_ingress  depth4_cover  full queue drained in order     smtbmc yices     cover, depth 16     pass    0.6 s
-hyl_fabric          req           order, credits, no blocking     smtbmc bitwuzla  unbounded, k = 1    pass    34.0 s
-hyl_fabric          ursp          order, credits, no blocking     smtbmc bitwuzla  unbounded, k = 1    pass    32.6 s
-hyl_fabric          srsp          order, credits, no blocking     smtbmc bitwuzla  unbounded, k = 1    pass    22.4 s
-hyl_fabric          udat          order, credits, no blocking     smtbmc bitwuzla  unbounded, k = 1    pass    46.9 s
-hyl_fabric          req_cover     tracked flit behind another     smtbmc bitwuzla  cover, depth 12     pass    15.1 s
-hyl_fabric_match    safety        credits, one slice, beats       smtbmc bitwuzla  unbounded, k = 1    pass    51.4 s
-hyl_fabric_match    progress      matched within 32 cycles        smtbmc bitwuzla  bounded, depth 40   fail    102.3 s
-hyl_fabric_match    reach         back-to-back lines, long wait   smtbmc yices     cover, depth 20     pass    10.7 s
-hyl_mem_handler     safety        ordering, limits, entries       smtbmc bitwuzla  unbounded, k = 1    pass    45.0 s
-hyl_mem_handler     reach         write behind write, 28 reads    smtbmc yices     cover, depth 60     pass    87.8 s
-hyl_io_order        e4            head is oldest of its ID        smtbmc bitwuzla  unbounded, k = 1    pass    2.0 s
-hyl_io_order        e8            head is oldest of its ID        smtbmc bitwuzla  unbounded, k = 1    pass    16.0 s
-hyl_io_order        e4_cover      three deep on one ID            smtbmc yices     cover, depth 12     pass    1.3 s
-hyl_io_bursts       b4            B once, after done, per-ID      smtbmc bitwuzla  unbounded, k = 1    pass    3.1 s
-hyl_io_bursts       b4_cover      second B of one ID              smtbmc yices     cover, depth 16     pass    2.0 s
-hyl_io_read         order         R order, RID, RLAST             smtbmc bitwuzla  unbounded, k = 1    pass    89.4 s
-hyl_io_read         order_cover   second burst out                smtbmc yices     cover, depth 12     pass    2.0 s
-hyl_snoop_filter    set3          victim never locked             smtbmc bitwuzla  unbounded, k = 1    pass    2.3 s
-hyl_snoop_filter    set4          victim never locked             smtbmc bitwuzla  unbounded, k = 1    pass    2.2 s
-hyl_snoop_filter    set3_cover    last unlocked way chosen        smtbmc yices     cover, depth 24     pass    2.4 s
-==================  ============  ==============================  ===============  ==================  ======  =======
+==================  ============  =============================  ===============  ================  =======  =======
+Unit                Task          Properties                     Engine           Kind              Result   Time
+==================  ============  =============================  ===============  ================  =======  =======
+hyl_fifo            depth1        order, no loss, count          abc pdr          unbounded         pass     5.6 s
+hyl_fifo            depth2        order, no loss, count          abc pdr          unbounded         pass     7.5 s
+hyl_fifo            depth3        order, no loss, count          abc pdr          unbounded         pass     13.0 s
+hyl_fifo            depth4        order, no loss, count          abc pdr          unbounded         pass     22.3 s
+hyl_fifo            depth8        order, no loss, count          abc pdr          unbounded         pass     146.4 s
+hyl_rr_arb          n4            grants, bounded wait           abc pdr          unbounded         pass     7.8 s
+hyl_rr_arb          n9            grants, bounded wait           abc pdr          unbounded         pass     13.2 s
+hyl_rr_arb          n16           grants, bounded wait           abc pdr          unbounded         pass     47.6 s
+hyl_rr_arb          n9_cover      longest wait reached           smtbmc yices     cover, depth 12   pass     8.4 s
+hyl_fabric_ingress  depth2        credits, no drop, order        abc pdr          unbounded         pass     12.7 s
+hyl_fabric_ingress  depth4        credits, no drop, order        abc pdr          unbounded         pass     36.1 s
+hyl_fabric_ingress  depth4_cover  full queue drained in order    smtbmc yices     cover, depth 16   pass     8.6 s
+hyl_fabric          req           order, credits, no blocking    smtbmc bitwuzla  unbounded, k = 1  timeout  607.1 s
+hyl_fabric          ursp          order, credits, no blocking    smtbmc bitwuzla  unbounded, k = 1  timeout  607.7 s
+hyl_fabric          srsp          order, credits, no blocking    smtbmc bitwuzla  unbounded, k = 1  pass     196.9 s
+hyl_fabric          udat          order, credits, no blocking    smtbmc bitwuzla  unbounded, k = 1  timeout  606.2 s
+hyl_fabric          req_cover     tracked flit behind another    smtbmc bitwuzla  cover, depth 12   pass     139.2 s
+hyl_fabric_match    safety        credits, one slice, beats      smtbmc bitwuzla  unbounded, k = 1  timeout  604.2 s
+hyl_fabric_match    progress      go within 19 cycles            smtbmc bitwuzla  unbounded, k = 3  pass     100.0 s
+hyl_fabric_match    reach         back-to-back lines, long wait  smtbmc yices     cover, depth 20   pass     163.5 s
+hyl_mem_handler     safety        ordering, limits, entries      smtbmc bitwuzla  unbounded, k = 1  pass     566.1 s
+hyl_mem_handler     reach         write behind write, 28 reads   smtbmc yices     cover, depth 60   timeout  603.6 s
+hyl_io_order        e4            head is oldest of its ID       smtbmc bitwuzla  unbounded, k = 1  pass     13.4 s
+hyl_io_order        e8            head is oldest of its ID       smtbmc bitwuzla  unbounded, k = 1  pass     96.9 s
+hyl_io_order        e4_cover      three deep on one ID           smtbmc yices     cover, depth 12   pass     4.9 s
+hyl_io_bursts       b4            B once, after done, per-ID     smtbmc bitwuzla  unbounded, k = 1  pass     21.1 s
+hyl_io_bursts       b4_cover      second B of one ID             smtbmc yices     cover, depth 16   pass     14.0 s
+hyl_io_read         order         R order, RID, RLAST            smtbmc bitwuzla  unbounded, k = 1  timeout  602.8 s
+hyl_io_read         order_cover   second burst out               smtbmc yices     cover, depth 12   pass     10.6 s
+hyl_snoop_filter    set3          victim never locked            smtbmc bitwuzla  unbounded, k = 1  pass     28.9 s
+hyl_snoop_filter    set4          victim never locked            smtbmc bitwuzla  unbounded, k = 1  pass     36.6 s
+hyl_snoop_filter    set3_cover    last unlocked way chosen       smtbmc yices     cover, depth 24   pass     33.3 s
+==================  ============  =============================  ===============  ================  =======  =======
 
 Read-data progress
 ------------------
 
-The progress task of the match fails. It lets every slice keep each request
-until it is matched, lets the destinations return credits as soon as a beat
-has arrived (four credits each), and checks that a slice asking for one
-destination is matched within one round of the eight slices at four cycles
-per line (32 cycles). The check fails at step 33, and a longer run found a
-wait of 48 cycles. In the trace we looked at, the destination grants the
-waiting slice while another destination grants it too, and the slice accepts
-the other one. In the next cycle the slice rests after that match, so its
-request is masked, the destination grants the next slice and, once that
-grant is accepted, moves its pointer past the waiting slice. The pointer of
-iSLIP is meant to stay on a slice until the slice accepts, which is what
-bounds the wait, and the rest cycle lets it pass over. The specification
-gives no bound for this wait, so the task stays in the suite with the bound
-above until one is set. A trace can be written by running the task with
-``vcd on``, which takes about ten minutes for this model.
+The specification lets a ready line wait at most 2 x NA = 18 cycles for the
+match to take it, so its go comes at most 19 cycles after the first cycle of
+its request. The progress task proves that bound for one slice and one
+destination, both picked freely by the solver and held for the whole run,
+so it covers all 72 pairs. Every slice keeps each request until it is
+matched, as the tracker does. Credits for every destination may come back
+at any cycle, early ones included, as long as the match never holds more
+than eight. The wait counter starts again whenever the watched destination
+is free but the match holds fewer than two of its credits, because the
+bound is stated for a destination that has its credits.
+
+The task is a k-induction at k = 3, so it holds at every depth and not only
+near reset. Its helpers tie the match's credit counter and busy flags to the
+harness's own count, keep exactly one top diagonal, and bound the wait by
+the distance to the second cycle of the pair's next turn on top
+(``h_wait_to_turn``). With the claims of the first cycle removed from the
+RTL, the induction fails on that helper. The reach task covers a go after a
+wait of more than eight cycles. We did not cover a wait of the full 19
+cycles, because the cover needs 24 steps from reset and did not finish in
+the time we gave it.
 
 What is not proved
 ------------------
 
+- The read-data bound is proved for a slice that keeps its request up. The
+  tracker drops its requests in a cycle when a data array write would take
+  the buffer's read port from the first beat, and the wait across such a
+  break is not covered.
 - The fabric's slice input arbiters give each waiting queue head its turn
   within eight other grants (the ``hyl_rr_arb`` proof at N 9), but the
   fabric proof itself checks only the next-cycle step, not the wait.
