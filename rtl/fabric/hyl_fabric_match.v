@@ -1,13 +1,12 @@
 `include "hyl_defs.vh"
 
-// Read-data matching between slices and destinations. One iSLIP iteration
-// per two-beat line does most of the work, and a rotating top-priority
-// diagonal bounds the wait. Diagonal k pairs slice s with destination
-// (s + k) mod 9 and stays on top for two cycles. A requested top pair is
-// matched as soon as its slice and destination are both free, and in the
-// first cycle it keeps them out of iSLIP so that both are free in the second.
-// The match is registered as go to the slice, and the slice and destination
-// then sit out one cycle, so their next beats can follow back to back.
+// Read data is matched by one iSLIP iteration per two-beat line, and a
+// rotating top-priority diagonal bounds the wait. Diagonal k pairs slice s
+// with destination (s + k) mod 9 and stays on top for two cycles. A requested
+// top pair is matched as soon as its slice and destination are both free, and
+// in the first cycle it keeps them out of iSLIP so that both are free in the
+// second. The match is registered as go, and the slice and destination then
+// sit out one cycle, so their next beats can follow back to back.
 module hyl_fabric_match #(
     parameter CREDIT_W = 6
 ) (
