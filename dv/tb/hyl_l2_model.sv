@@ -220,10 +220,10 @@ module hyl_l2_model #(
   import hyl_ref_dpi::*;
 
   // Upstream depths from the specification's channel table
-  localparam int REQ_DEPTH = 4;
+  localparam int REQ_DEPTH = 2;
   localparam int URSP_DEPTH = 2;
-  localparam int SRSP_DEPTH = 4;
-  localparam int UDAT_DEPTH = 4;
+  localparam int SRSP_DEPTH = 2;
+  localparam int UDAT_DEPTH = 2;
 
   typedef struct {
     int         state;
