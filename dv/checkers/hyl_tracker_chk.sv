@@ -44,7 +44,14 @@ module hyl_tracker_chk #(
     input logic                                rd_ready,
     input logic [            `HYL_ENTRY_W-1:0] rd_entry,
     input logic                                read_push,
-    input logic                                read_fifo_ready
+    input logic                                read_fifo_ready,
+    input logic [                         2:0] e_op           [NUM_IDS],
+    input logic [                 NUM_IDS-1:0] e_io_ended,
+    input logic                                io_end_take,
+    input logic [            `HYL_ENTRY_W-1:0] io_end_entry,
+    input logic                                comp_ack_take,
+    input logic                                slot_retire,
+    input logic                                io_retire
 );
 
   // Line lists
@@ -141,6 +148,19 @@ module hyl_tracker_chk #(
   assert property (@(posedge clk) disable iff (rst) $countones(e_valid[NUM_ENT-1:0]) <= NUM_ENT)
   else $error("hyl_tracker: more than %0d entries in use", NUM_ENT);
 
+  // IoCommit and IoCancel come once, to an I/O write in flight
+  a_io_end_entry :
+  assert property (@(posedge clk) disable iff (rst)
+      io_end_take |-> e_valid[{1'b0, io_end_entry}] && !e_io_ended[{1'b0, io_end_entry}] &&
+      ((e_op[{1'b0, io_end_entry}] == `HYL_REQ_IO_WRITE_PART) ||
+       (e_op[{1'b0, io_end_entry}] == `HYL_REQ_IO_WRITE_FULL)))
+  else $error("hyl_tracker: IoCommit or IoCancel for entry %0d, which has no I/O write", io_end_entry);
+
+  a_one_retirement :
+  assert property (@(posedge clk) disable iff (rst)
+      $countones({comp_ack_take, slot_retire, io_retire}) <= 1)
+  else $error("hyl_tracker: two retirements in one cycle");
+
   a_retire_valid :
   assert property (@(posedge clk) disable iff (rst) retire_valid |-> e_valid[retire_entry])
   else $error("hyl_tracker: entry %0d retired while free", retire_entry);
@@ -218,5 +238,12 @@ bind hyl_tracker hyl_tracker_chk u_hyl_tracker_chk (
     .rd_ready       (rd_ready),
     .rd_entry       (rd_entry),
     .read_push      (read_push),
-    .read_fifo_ready(read_fifo_ready)
+    .read_fifo_ready(read_fifo_ready),
+    .e_op           (e_op),
+    .e_io_ended     (e_io_ended),
+    .io_end_take    (io_end_take),
+    .io_end_entry   (io_end_entry),
+    .comp_ack_take  (comp_ack_take),
+    .slot_retire    (slot_retire),
+    .io_retire      (io_retire)
 );
