@@ -626,8 +626,8 @@ runs a ``FIX`` pass that removes the requester's bit from the stored
 presence, and its CompAck is held back until that pass is done. A memory
 write error is counted and raises the interrupt through the register block.
 
-Flop and SRAM budget
---------------------
+Metadata and SRAM budget
+------------------------
 
 The table gives the metadata per line and per filter entry against the
 required limits.
@@ -672,42 +672,73 @@ connected. Outside the slices, the I/O bridge keeps its read rows (32 x 256)
 in six ``fakeregfile_32x46`` macros and its write rows with strobes
 (32 x 288) in seven.
 
-Synthesis of the full eight-slice design (``make synth``) on the RTL as it
-stood at the time of writing reported the following flops. Its macro counts
-for both builds matched the table above, apart from the filter rows, whose
-macros follow from the wrapper's rule and were not synthesized.
+Flop budget
+-----------
 
-=====================  =========  ==============================================
-Module                 Inclusive  Main contents
-=====================  =========  ==============================================
-``hyl_tracker``        4,710      40 entries and slots with a 42-bit line
-                                  address each, 8 victim lines, read queue
-``hyl_mem_handler``    864        Writeback lines, pending list, read stage
-``hyl_data_array``     677        Raw and corrected beat registers, read stages
-``hyl_tag_pipe``       616        Stage registers, commit delay line
-``hyl_coh_engine``     261        Snoop job queue
-``hyl_tag_arb``        98         Bank reservations, round-robin pointers
-``hyl_slice``          68         Row select registers of the SRAM wrappers
-``hyl_data_buffer``    55         Poison flags
-``hyl_repl``           15         Selector and bimodal counter
-Slice total            7,364      Limit 8,000
-=====================  =========  ==============================================
+The tables give the flops of each unit as measured by ``make synth`` on the
+RTL of commit 2019d4f, in both builds. Synthesis keeps each slice whole, and
+the report assigns every flop to a unit by its instance path (the patterns are
+in ``syn/units.tsv``), so the units add up to the design's total. All eight
+slices have the same counts. The specification's limit is 8,000 flops a slice.
+The macro counts of the same runs match the SRAM table above.
 
-The whole inclusive design came to 87,946 flops: eight slices, the fabric
-(20,183), two memory ports (2,292 each), the I/O bridge (3,492) and the
-register block (775). A later ``make synth`` run, after the tracker rework
-and with the snoop filter connected, reported 7,407 flops a slice in the
-inclusive build and 7,798 in the non-inclusive build, and 88,290 and 91,418
-for the whole design. The per-unit table above was not repeated for it.
+====================  =========  =============  ===========================================
+Slice unit            Inclusive  Non-inclusive  Large groups and why they are flops
+====================  =========  =============  ===========================================
+Tracker               4,775      4,775          Line addresses of the 40 entries and slots
+                                                (1,680). A new request compares its line
+                                                with the tail of every list in S1, so all
+                                                40 are read in the same cycle. Wait-queue
+                                                links (480), victim lines of the eight
+                                                writeback slots (336), request fields
+                                                (txid 192, agent 160, way 128) and the
+                                                memory read queue (160).
+Memory handler        859        859            Pending-write list, 16 line bits for each
+                                                of 24 writes (384), and the line address of
+                                                each writeback entry (336). Every read and
+                                                write is compared with all of them at once.
+Tag pipeline          767        713            Line and tag word of each stage from S1 to
+                                                W (about 42 each), the pass arbiter's
+                                                round-robin masks (72) and the row select
+                                                of the 64 tag SRAM wrappers (64). The
+                                                non-inclusive tag word is 12 bits narrower.
+Data array            677        677            Raw read beat with its check bits (288) and
+                                                the corrected beat (256), the registers on
+                                                either side of the SECDED decoder.
+Snoop filter          none       445            Filter way and state of each entry (192),
+                                                the row select of the 48 filter SRAM
+                                                wrappers (48) and the victim writer's tag
+                                                and set (39).
+Coherence engine      261        261            Snoop job queue, four jobs of 61 bits (244).
+Data buffer           53         53             One poison flag per buffer slot (48).
+Replacement           15         15             DRRIP selector and bimodal counter.
+Slice total           7,407      7,798          Limit 8,000
+====================  =========  =============  ===========================================
 
-The same runs reported a worst slack of -1.44 ns (inclusive) and -1.53 ns
-(non-inclusive) against the 2.5 ns clock, with ideal clocks and wire loads
-estimated from fan-out before any repair. In the inclusive build the worst
-paths run from the data array's command registers to the address pins of the
-32 macros of a bank, a fan-out that is still unbuffered at that point. In
-the non-inclusive build the worst path runs from the data buffer's beat
-select through the SECDED encoder to the check macros' write data. These
-runs do not show whether the design meets timing.
+Outside the slices the counts are the same in both builds.
+
+====================  =======  ===================================================
+Unit                  Flops    Large groups and why they are flops
+====================  =======  ===================================================
+Fabric                20,183   Ingress FIFOs of the nine agents, four slots per
+                               class as their credits require: data (9,604),
+                               requests (2,000), responses (760) and snoop
+                               responses (448). Output registers for read data,
+                               one per destination (2,463), and for write data
+                               (2,136) and requests (456), one per slice.
+Memory port (each)    2,292    Two-entry R queue (1,040) and W queue (1,024) of
+                               whole 512-bit beats, so that the AXI outputs come
+                               from flops.
+I/O bridge            3,492    Line addresses of the 16 write slots (672), the read
+                               burst FIFO (528), and the half line being gathered
+                               and the line being merged (256 each).
+APB register block    775      Eight 32-bit event counters (256) and the ECC error
+                               logs (360).
+Whole design          88,290   Inclusive; 91,418 non-inclusive
+====================  =======  ===================================================
+
+The timing of the same runs is described in the layout description
+("Synthesis of the full design").
 
 Deviations from the plan
 ------------------------
@@ -763,11 +794,7 @@ The following parts of the plan are not built.
 What was run
 ------------
 
-For this description we ran ``make synth``, which synthesizes both builds of
-the whole design, on a copy of the RTL as it stood at the time of writing,
-with ``SYNTH_KEEP`` extended to the units of the slice so that their flops
-are counted one by one.
-It finished for both builds. The flop counts, macro counts and slacks above
-come from that run. The cycle table of the hit path was derived from the RTL
+The flop and macro counts come from ``make synth`` on both builds of the
+whole design at commit 2019d4f, as stated under `Flop budget`_. The cycle table of the hit path was derived from the RTL
 and not measured here. Lint, the tests, the elaboration check and layout
 were not run for this description.
