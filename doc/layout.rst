@@ -124,6 +124,81 @@ last entry (``hyl_tracker.v`` lines 278 to 332, 395 and 588), where the RTL
 gives x and the netlist whatever its logic gives, and the check would
 otherwise fail on those reads alone.
 
+Synthesis of the full design
+----------------------------
+
+``make synth`` synthesizes the whole eight-slice design in both builds at the
+slow corner and the 2.5 ns clock, with the constraints of ``syn/hyl_llc.sdc``.
+Each build is synthesized twice. The first run leaves wide nets to layout, as
+the normal flow does, so its slack is taken before buffering. The second run
+adds a maximum fan-out of 16 and the library's maximum transition of 320 ps
+(``syn/hyl_llc_repair.sdc``), and synthesis then buffers those nets as layout
+repair would. A path that is late in the first run and on time in the second
+is limited by load, and one that is late in both by logic depth. Both runs
+time with ideal clocks and with wire loads estimated from fan-out.
+
+Reset is a false path in these runs. Before placement it is one net to every
+flop of the design, and only layout builds its buffer tree, so its slack would
+hide the real paths. The layout of one slice above times it as data.
+
+For each build the report gives the worst and total negative slack of both
+runs and, for each unit, its endpoints (register inputs, macro inputs and
+output ports), the failing ones with their total negative slack, the worst
+slack of both runs, and the logic depth and load-bound delay of the worst
+path. It also counts the flops of each unit (design description, "Flop
+budget") and fails if a slice reaches 8,000. A missing report, section or
+line that it cannot read fails the target.
+
+Measured by ``make synth`` on the RTL of commit 2019d4f, first run:
+
+=================================  ===============  ===============
+Figure                             Inclusive        Non-inclusive
+=================================  ===============  ===============
+Worst slack                        -1,470.3 ps      -1,491.2 ps
+Total negative slack               -14,121,447 ps   -11,299,416 ps
+Failing endpoints                  35,999           16,262
+Flops per slice                    7,407            7,798
+Flops in the design                88,290           91,418
+Run time on a loaded machine       42 minutes       38 minutes
+=================================  ===============  ===============
+
+The clock is not met in either build. Most of the negative slack is in the
+data array, whose write command registers and SECDED encoder drive the data
+and check macros of all four banks without buffers. The worst stage is one full
+adder cell that drives the write data pin of 16 check macros (87 fF), which
+takes 2.7 ns on its own, so these paths are bound by load. The tag pipeline's
+line compares in S1 and S2 feed the bank reservations in the same cycle
+through 51 to 56 cells, and the tracker's entry state and queue positions are
+updated from the write stage's entry number or the fabric's snoop response
+register through 35 to 41 cells. Those paths are bound by logic depth. The
+following table gives the worst endpoint of each failing unit.
+
+==================  ===========  ===============  =====================================
+Unit                Inclusive    Non-inclusive    Worst path (start to end)
+==================  ===========  ===============  =====================================
+Data array          -1,470.3 ps  -1,491.2 ps      ``wr_a_beat_reg`` to the check macros'
+                                                  write data
+Tag pipeline        -474.1 ps    -430.5 ps        ``s1_line_reg`` or ``s2_line_reg`` to
+                                                  ``u_arb.bank_res_reg``
+Tracker             -291.1 ps    -503.2 ps        ``u_tag_pipe.w_id_reg`` to
+                                                  ``u_entry.pos_reg`` (inclusive), the
+                                                  fabric's ``u_srsp_up.flit_reg`` to
+                                                  ``u_entry.state_reg`` (non-inclusive)
+Memory handler      +34.3 ps     -300.7 ps        ``u_read_queue.rd_ptr_reg`` to
+                                                  ``rd_count_reg``
+Fabric              +4.7 ps      -42.3 ps         a tracker entry's ``commit_pend_reg``
+                                                  to ``u_drsp_down.credit_reg``
+Replacement         +416.2 ps    -16.4 ps         ``u_tag_pipe.d_cand_reg`` to
+                                                  ``u_repl.selector_reg``
+==================  ===========  ===============  =====================================
+
+The I/O bridge (+205.0 ps and +144.1 ps), the snoop filter, the coherence
+engine, the data buffer, the memory ports and the register block have no
+failing endpoint. Synthesis' own estimate of the layout, which counts the
+buffers left to layout and the clock tree, puts the worst path at +101.7 ps
+(inclusive) and +84.5 ps (non-inclusive), in the tag pipeline's reservation
+update.
+
 What was not run
 ----------------
 
