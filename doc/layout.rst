@@ -155,6 +155,7 @@ Measured by ``make synth`` on the RTL of commit 2019d4f, first run:
 Figure                             Inclusive        Non-inclusive
 =================================  ===============  ===============
 Worst slack                        -1,470.3 ps      -1,491.2 ps
+Worst slack after fan-out repair   -1,691.3 ps      not measured
 Total negative slack               -14,121,447 ps   -11,299,416 ps
 Failing endpoints                  35,999           16,262
 Flops per slice                    7,407            7,798
@@ -191,6 +192,19 @@ Fabric              +4.7 ps      -42.3 ps         a tracker entry's ``commit_pen
 Replacement         +416.2 ps    -16.4 ps         ``u_tag_pipe.d_cand_reg`` to
                                                   ``u_repl.selector_reg``
 ==================  ===========  ===============  =====================================
+
+The inclusive build's second run, with fan-out repair, gives a worst slack
+of -1,691.3 ps and a total negative slack of -15,965,580 ps. Buffering helps
+the paths between registers, but the tag pipeline's reservation update
+(-232.2 ps) and the tracker's queue positions (-189.6 ps after 43 cells) stay
+late, which confirms that they are bound by logic depth. Every other unit
+gains. The nets into macro pins get worse instead. The data array
+ends at -1,691.3 ps, and the tag pipeline's worst becomes its initialization
+counter, which drives the write data of all 64 tag macros (-323.0 ps, 21,901
+failing endpoints). Synthesis leaves those nets over the transition limit, so
+they need a register or a split driver in the RTL, or buffering in layout.
+The repair run of the non-inclusive build was not measured for this
+description.
 
 The I/O bridge (+205.0 ps and +144.1 ps), the snoop filter, the coherence
 engine, the data buffer, the memory ports and the register block have no
