@@ -510,18 +510,41 @@ module hyl_tracker #(
   wire direct_take = (|e_direct_want[NUM_ENT-1:0]) && (pool_count_reg != 2'd0) && !pool_take &&
       !w_leave;
 
-  // Queue position of a new waiter, and the queue a pass leaves
-  reg [`HYL_POS_W-1:0] join_pos;
+  // Queue position of a new waiter, and the queue a pass leaves. Each queue
+  // the pass may join is counted before the hold decision, which then picks
+  // a count, to keep the hold off the adders. The pass's own entry needs no
+  // exclusion, since it is counted only when it stays in that queue and keeps
+  // its position. The entry that takes a writeback buffer entry directly is
+  // the head of the writeback queue and leaves it in this cycle.
+  reg [`HYL_POS_W-1:0] own_count;
+  reg [`HYL_POS_W-1:0] wb_count;
+  reg [`HYL_POS_W-1:0] wb_stay_count;
+  reg [`HYL_POS_W-1:0] snpq_count;
   always @(*) begin
-    join_pos = {`HYL_POS_W{1'b0}};
+    own_count     = {`HYL_POS_W{1'b0}};
+    wb_count      = {`HYL_POS_W{1'b0}};
+    wb_stay_count = {`HYL_POS_W{1'b0}};
+    snpq_count    = {`HYL_POS_W{1'b0}};
     for (i = 0; i < NUM_ALL; i = i + 1) begin
-      if (e_member[i] && (e_reason[i] == w_final_reason) && (w_id != i[`HYL_ID_W-1:0]) &&
-          !(direct_take && (direct_id == i[`HYL_ID_W-1:0])) &&
-          ((w_final_reason != `HYL_WAIT_SET) || (e_line[i][SET_W-1:0] == w_set))) begin
-        join_pos = join_pos + 1'b1;
+      if (e_member[i] && (e_reason[i] == w_reason) &&
+          ((w_reason != `HYL_WAIT_SET) || (e_line[i][SET_W-1:0] == w_set))) begin
+        own_count = own_count + 1'b1;
+      end
+      if (e_member[i] && (e_reason[i] == `HYL_WAIT_WB)) begin
+        wb_count = wb_count + 1'b1;
+        if (direct_id != i[`HYL_ID_W-1:0]) begin
+          wb_stay_count = wb_stay_count + 1'b1;
+        end
+      end
+      if (e_member[i] && (e_reason[i] == `HYL_WAIT_SNPQ)) begin
+        snpq_count = snpq_count + 1'b1;
       end
     end
   end
+
+  wire join_wb = hold_wb || (!hold_snpq && (w_reason == `HYL_WAIT_WB));
+  wire [`HYL_POS_W-1:0] join_pos = join_wb ? (direct_take ? wb_stay_count : wb_count) :
+      hold_snpq ? snpq_count : own_count;
   wire leave_valid = w_leave || direct_take;
   wire [`HYL_WAIT_W-1:0] leave_reason = direct_take ? `HYL_WAIT_WB : w_old_reason;
   wire [SET_W-1:0] leave_set = w_set;
@@ -832,6 +855,9 @@ module hyl_tracker #(
           (udat_src[`HYL_CORE_W-1:0] == CORE);
       wire mine_srsp = !IS_WB && (srsp_entry == ID[`HYL_ENTRY_W-1:0]);
       wire mine_udat = !IS_WB && !udat_is_wb && (udat_entry == ID[`HYL_ENTRY_W-1:0]);
+      // The entry's own blocking bit stands in for the indexed one
+      wire comp_ack_mine = s_srsp_valid && srsp_comp_ack && mine_srsp && !e_ack_block[g] &&
+          !free_aged && !io_aged_reg;
       wire vread_here = !IS_WB && da_done_valid && (da_done_slot[`HYL_SLOT_W-1-:3] == 3'b101) &&
           e_wb_reserved[g] && (e_wb_index[g] == da_done_slot[`HYL_WB_W-1:0]) && e_victim_phase[g];
 
@@ -907,7 +933,7 @@ module hyl_tracker #(
           .comp_sent(!IS_WB && drsp_send && !drsp_wback && (drsp_index == ID[`HYL_ENTRY_W-1:0])),
           .commit_take(commit_valid && (commit_id == ID)),
           .commit_err(commit_read_err),
-          .comp_ack(comp_ack_take && mine_srsp),
+          .comp_ack(comp_ack_mine),
           .slot_done(IS_WB && slot_retire && (slot_retire_id == ID)),
           .io_end_take(!IS_WB && io_end_take && (io_end_entry == ID[`HYL_ENTRY_W-1:0])),
           .io_cancel(io_end_cancel),
