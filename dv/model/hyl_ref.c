@@ -954,21 +954,28 @@ static void predict(const struct commit_event *event, const struct line_state *s
         out->presence = before & ~requester_bit;
         break;
     case TXN_IO_READ:
+        /* SnpOnce data goes to the bridge only, so the LLC copy stays as it was */
         if (state->excl && popcount(before) == 1)
             out->snoop_op[lowest_core(before)] = SNP_ONCE;
-        if (view->dirty_mask & before)
-            out->llc |= llc_write_dirty(out->llc) & ~LLC_ABSENT;
         break;
     case TXN_IO_WRITE_PART:
     case TXN_IO_WRITE_FULL:
-        /* Grant M for a committed write, none for a cancelled one */
         for (core = 0; core < NUM_CORES; core++)
             if (before & (1 << core))
                 out->snoop_op[core] = SNP_INV;
-        out->grant = event->grant == GRANT_NONE ? GRANT_NONE : GRANT_M;
         out->presence = 0;
-        out->llc = LLC_ANY;
         out->golden_lost = 1;
+        /* Only a partial write's current line can fail, and only when it came
+           from the LLC or memory rather than from dirty snoop data. IoCancel
+           writes nothing, and IoCommit writes the line dirty. */
+        if (event->grant == GRANT_NONE && event->txn == TXN_IO_WRITE_PART &&
+            !(view->dirty_mask & before)) {
+            out->grant = GRANT_NONE;
+            out->llc = state->llc;
+        } else {
+            out->grant = GRANT_M;
+            out->llc = LLC_DIRTY;
+        }
         break;
     default:
         out->snoops_free = 1;
@@ -1192,10 +1199,8 @@ int hyl_ref_commit(int slice, int entry, long long line, int txn, int agent, int
     /* I/O data: a read sees the line as it stands, a write replaces its strobed bytes */
     if (txn == TXN_IO_READ && agent == IO_AGENT)
         rc |= io_read_commit(slot, state, cycle);
-    if (out.golden_lost) {
-        state->llc = LLC_ANY;
+    if (out.golden_lost)
         rc |= io_write_commit(&event, state);
-    }
 
     slot->snoop_count = 0;
     rc |= check_holders(state, cycle, "after commit");

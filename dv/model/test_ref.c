@@ -905,7 +905,7 @@ static void io_rows(int inclusive)
         hyl_ref_alloc(slice, 9, next());
         snoop(slice, 9, line, &answers[0]);
         snoop(slice, 9, line, &answers[1]);
-        hyl_ref_commit(slice, 9, line, IO_WRITE_FULL, 8, G_M, 0x00, 0, 0, next());
+        hyl_ref_commit(slice, 9, line, IO_WRITE_FULL, 8, G_M, 0x00, 0, 1, next());
         hyl_ref_retire(slice, 9, next());
         request(2, line, RS, 2, NULL, 0, G_E, 0x04, 1, 1, 0x6ff);
     }
@@ -952,8 +952,8 @@ static void io_commit(long long line, int txn, const struct answer *answer, int 
     hyl_ref_alloc(slice, 9, next());
     if (answer)
         snoop(slice, 9, line, answer);
-    hyl_ref_commit(slice, 9, line, txn, 8, txn == IO_READ ? G_NONE : G_M, presence, excl, 0,
-                   next());
+    hyl_ref_commit(slice, 9, line, txn, 8, txn == IO_READ ? G_NONE : G_M, presence, excl,
+                   txn != IO_READ, next());
     hyl_ref_retire(slice, 9, next());
 }
 
@@ -1029,25 +1029,49 @@ static void io_data_rows(int inclusive)
     io_data(1, line, RS, 2, 0x7b0, 0xf0, 0x7b1);
     expect_clean();
 
-    begin("Cancelled partial I/O write leaves the owner's data", inclusive);
+    begin("Cancelled partial I/O write leaves the line as it was", inclusive);
     hyl_ref_io_watch();
-    modified_at(3, line, 0x700, 0x702);
+    io_commit(line, IO_READ, NULL, 0x00, 0);
+    fill(words, 0x900);
+    hyl_ref_io_read_check(line, words, ~0ULL, next());
     fill(words, 0x7aa);
     hyl_ref_io_write(line, words, 0xff00ff, 5, next());
-    io_cancel(line, IO_WRITE_PART, &answer);
+    io_cancel(line, IO_WRITE_PART, NULL);
     cancelled = hyl_ref_io_write_done(5, next());
-    io_data(2, line, RS, 2, 0x702, 0, 0x7aa);
+    request(1, line, RS, 2, NULL, 0, G_E, 0x02, 1, 0, 0x900);
     report(cancelled == 1 && hyl_ref_error_count() == errors_at_start,
            "cancelled write not counted, or applied");
 
-    begin("Cancelled I/O write applied to the line", inclusive);
+    begin("Partial I/O write cancelled after dirty snoop data", inclusive);
     hyl_ref_io_watch();
     modified_at(3, line, 0x700, 0x702);
     fill(words, 0x7aa);
     hyl_ref_io_write(line, words, 0xff00ff, 5, next());
     io_cancel(line, IO_WRITE_PART, &answer);
-    io_data(2, line, RS, 2, 0x702, 0xff00ff, 0x7aa);
-    expect_fault("load by 2");
+    expect_fault("grant");
+
+    begin("IoWriteFull cancelled", inclusive);
+    hyl_ref_io_watch();
+    fill(words, 0x7aa);
+    hyl_ref_io_write(line, words, ~0ULL, 5, next());
+    io_cancel(line, IO_WRITE_FULL, NULL);
+    expect_fault("grant");
+
+    begin("IoCommit that leaves the LLC copy clean", inclusive);
+    hyl_ref_io_watch();
+    fill(words, 0x7aa);
+    hyl_ref_io_write(line, words, ~0ULL, 5, next());
+    hyl_ref_alloc(hyl_ref_slice_of(line), 9, next());
+    hyl_ref_commit(hyl_ref_slice_of(line), 9, line, IO_WRITE_FULL, 8, G_M, 0x00, 0, 0, next());
+    expect_fault("LLC dirty bit");
+
+    begin("IoRead that writes SnpOnce data into the LLC", inclusive);
+    hyl_ref_io_watch();
+    modified_at(0, line, 0x800, 0x801);
+    hyl_ref_alloc(hyl_ref_slice_of(line), 9, next());
+    snoop(hyl_ref_slice_of(line), 9, line, &once);
+    hyl_ref_commit(hyl_ref_slice_of(line), 9, line, IO_READ, 8, G_NONE, 0x01, 1, 1, next());
+    expect_fault("LLC dirty bit");
 
     begin("B of a burst with two committed line writes", inclusive);
     hyl_ref_io_watch();
