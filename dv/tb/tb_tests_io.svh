@@ -460,6 +460,64 @@
     final_sweep();
   endtask
 
+  // An I/O write that hits keeps its way whatever IO_MASK holds. One that
+  // misses fills an I/O way and reads memory only when it is partial, and an
+  // IoRead fills nothing.
+  task automatic t_io_write_hit_way();
+    longint lines[$];
+    longint fresh[$];
+    longint reads_before;
+    int slice;
+    int set;
+    start_test();
+    slice = $urandom_range(7);
+    set   = $urandom_range((1 << `HYL_SET_W) - 2);
+    apb_write(REG_IO_MASK, 32'h0000_0003);
+    apb_write(REG_COS_MASK, 32'h0000_FFFC);
+
+    // Fourteen core lines fill ways 2 to 15 and are dropped by the cores
+    set_lines(slice, set, 14, lines);
+    foreach (lines[k]) push(k % CORES, make_op(OP_LOAD, lines[k], AFTER_DROP));
+    wait_idle();
+
+    // Full and partial writes that hit: no memory read, nothing replaced
+    reads_before = memory_reads();
+    foreach (lines[k]) begin
+      if (k % 2 == 0) u_io.write(k % 4, addr_of(lines[k]), 1, 5);
+      else u_io.write(k % 4, addr_of(lines[k], 4 * k), 0, 2);
+    end
+    io_drain();
+    if (memory_reads() != reads_before)
+      tb_error($sformatf("I/O writes that hit made %0d memory reads", memory_reads() - reads_before));
+    expect_resident(0, lines, 1'b1, "line after an I/O write hit");
+
+    // Misses into the two empty I/O ways
+    set_lines(slice, set, 2, fresh);
+    reads_before = memory_reads();
+    u_io.write(1, addr_of(fresh[0]), 1, 5);
+    io_drain();
+    if (memory_reads() != reads_before)
+      tb_error("a full-line I/O write that missed read memory");
+    u_io.write(1, addr_of(fresh[1], 8), 0, 3);
+    io_drain();
+    if (memory_reads() != reads_before + 1)
+      tb_error($sformatf("a partial I/O write that missed made %0d memory reads",
+                         memory_reads() - reads_before));
+    expect_resident(0, lines, 1'b1, "core line after two I/O write misses");
+    expect_resident(0, fresh, 1'b1, "line written by an I/O write miss");
+
+    // Reads of lines nobody holds go to memory every time
+    set_lines(slice, set + 1, 4, fresh);
+    for (int round = 0; round < 2; round++) begin
+      reads_before = memory_reads();
+      io_read_back(fresh, 5);
+      if (memory_reads() != reads_before + 4)
+        tb_error($sformatf("round %0d: four I/O line reads made %0d memory reads", round,
+                           memory_reads() - reads_before));
+    end
+    final_sweep();
+  endtask
+
   // Full-line INCR bursts of 512 bytes, back to back, over fresh lines
   task automatic io_stream(bit write, int bursts, output real bytes_per_cycle);
     longint base;

@@ -2639,6 +2639,7 @@ module tb_top #(
       "t_io_partial_read_fail": t_io_partial_read_fail();
       "t_io_partial_owner_m": t_io_partial_owner_m();
       "t_io_bandwidth":     t_io_bandwidth();
+      "t_io_write_hit_way": t_io_write_hit_way();
       "t_backinv_upgrade":  t_backinv_upgrade();
       "t_model_wb_buffer_dirty_flag":       t_model_wb_buffer_dirty_flag();
       "t_model_snponce_owner_presence":     t_model_snponce_owner_presence();
