@@ -155,7 +155,7 @@ Measured by ``make synth`` on the RTL of commit 2019d4f, first run:
 Figure                             Inclusive        Non-inclusive
 =================================  ===============  ===============
 Worst slack                        -1,470.3 ps      -1,491.2 ps
-Worst slack after fan-out repair   -1,691.3 ps      not measured
+Worst slack after fan-out repair   -1,691.3 ps      -1,684.4 ps
 Total negative slack               -14,121,447 ps   -11,299,416 ps
 Failing endpoints                  35,999           16,262
 Flops per slice                    7,407            7,798
@@ -203,8 +203,9 @@ ends at -1,691.3 ps, and the tag pipeline's worst becomes its initialization
 counter, which drives the write data of all 64 tag macros (-323.0 ps, 21,901
 failing endpoints). Synthesis leaves those nets over the transition limit, so
 they need a register or a split driver in the RTL, or buffering in layout.
-The repair run of the non-inclusive build was not measured for this
-description.
+The non-inclusive build's repair run behaves the same way (-1,684.4 ps,
+with the tag pipeline at -346.2 ps, the tracker at -240.9 ps, the memory
+handler at -123.2 ps and the fabric at -14.6 ps still late).
 
 The I/O bridge (+205.0 ps and +144.1 ps), the snoop filter, the coherence
 engine, the data buffer, the memory ports and the register block have no
