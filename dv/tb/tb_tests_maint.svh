@@ -381,7 +381,9 @@
     maint_traffic(1'b1);
   endtask
 
-  // A range of one line leaves its dirty neighbours alone
+  // A range of one line leaves its dirty neighbours alone. In the
+  // non-inclusive build the line is in the LLC and the filter, so a clean
+  // visits it twice and the M owner answers each SnpOnce with data.
   task automatic t_maint_one_line();
     longint lines[$];
     longint single[$];
@@ -399,7 +401,7 @@
       l2_snapshot(lines, states);
       writes_before = memory_writes();
       maint_run(maint_range(flush, lines[1], lines[1]), 2, status);
-      if (memory_writes() - writes_before != 1)
+      if (memory_writes() - writes_before != ((flush || INCLUSIVE) ? 1 : 2))
         tb_error($sformatf("one-line %s wrote %0d lines to memory", flush ? "flush" : "clean",
                            memory_writes() - writes_before));
       check_memory(single, "one-line range");
