@@ -365,6 +365,14 @@
       u_io.random_on = 1'b0;
       wait_idle();
       if (with_io) wait_io_idle();
+      // I/O bursts run on past their first line and wrap in their page, so a
+      // quiet line that the I/O port touched is left to the model
+      for (int k = quiet.size() - 1; k >= 0; k--) begin
+        if (u_io.touched.exists(quiet[k])) begin
+          quiet.delete(k);
+          for (int c = CORES - 1; c >= 0; c--) states.delete(k * CORES + c);
+        end
+      end
       check_memory(quiet, maint_name(op));
       if (flush) check_flushed(quiet, maint_name(op));
       else check_l2_unchanged(quiet, states, maint_name(op));
