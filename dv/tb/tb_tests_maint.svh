@@ -365,6 +365,14 @@
       u_io.random_on = 1'b0;
       wait_idle();
       if (with_io) wait_io_idle();
+      // I/O bursts run on past their first line and wrap in their page, so a
+      // quiet line that the I/O port touched is left to the model
+      for (int k = quiet.size() - 1; k >= 0; k--) begin
+        if (u_io.touched.exists(quiet[k])) begin
+          quiet.delete(k);
+          for (int c = CORES - 1; c >= 0; c--) states.delete(k * CORES + c);
+        end
+      end
       check_memory(quiet, maint_name(op));
       if (flush) check_flushed(quiet, maint_name(op));
       else check_l2_unchanged(quiet, states, maint_name(op));
@@ -381,7 +389,9 @@
     maint_traffic(1'b1);
   endtask
 
-  // A range of one line leaves its dirty neighbours alone
+  // A range of one line leaves its dirty neighbours alone. In the
+  // non-inclusive build the line is in the LLC and the filter, so a clean
+  // visits it twice and the M owner answers each SnpOnce with data.
   task automatic t_maint_one_line();
     longint lines[$];
     longint single[$];
@@ -399,7 +409,7 @@
       l2_snapshot(lines, states);
       writes_before = memory_writes();
       maint_run(maint_range(flush, lines[1], lines[1]), 2, status);
-      if (memory_writes() - writes_before != 1)
+      if (memory_writes() - writes_before != ((flush || INCLUSIVE) ? 1 : 2))
         tb_error($sformatf("one-line %s wrote %0d lines to memory", flush ? "flush" : "clean",
                            memory_writes() - writes_before));
       check_memory(single, "one-line range");
