@@ -383,8 +383,11 @@ module hyl_tracker #(
   // An I/O write retires after its IoDone, and a maintenance entry after its
   // commit, in a cycle without another retirement. One that has waited a
   // cycle holds CompAcks back.
-  wire [NUM_ENT-1:0] late_retire_want = e_io_retire_want[NUM_ENT-1:0] | e_retire_req[NUM_ENT-1:0];
-  wire unused_slot_retire = &{1'b0, e_io_retire_want[NUM_ALL-1:NUM_ENT]};
+  wire [NUM_ENT-1:0] maint_retire_req = e_retire_req[NUM_ENT-1:0];
+  wire [NUM_ENT-1:0] late_retire_want = e_io_retire_want[NUM_ENT-1:0] | maint_retire_req;
+  wire unused_slot_retire = &{
+    1'b0, e_io_retire_want[NUM_ALL-1:NUM_ENT], e_retire_req[NUM_ALL-1:NUM_ENT]
+  };
   reg [`HYL_ENTRY_W-1:0] io_retire_entry;
   always @(*) begin
     io_retire_entry = {`HYL_ENTRY_W{1'b0}};
@@ -397,7 +400,7 @@ module hyl_tracker #(
   wire io_retire_any = |late_retire_want;
   wire io_retire = io_retire_any && !comp_ack_take && !slot_retire;
   wire [`HYL_ID_W-1:0] io_retire_id = {1'b0, io_retire_entry};
-  assign m_maint_retire = io_retire && e_retire_req[io_retire_entry];
+  assign m_maint_retire = io_retire && maint_retire_req[io_retire_entry];
 
   always @(posedge clk) begin
     if (rst) begin
