@@ -147,7 +147,7 @@ def main():
     parser.add_argument("--seed", required=True)
     parser.add_argument("--table", type=Path, default=Path("dv/mutants/mutants.tsv"))
     parser.add_argument("--build-dir", type=Path, default=Path("build/mutants"))
-    parser.add_argument("--default-test", default="t_random_shared/inc",
+    parser.add_argument("--default-test", default="t_random_shared/inc/21",
                         help="test for lines that no unit test covers")
     parser.add_argument("files", nargs="*", type=Path)
     args = parser.parse_args()
