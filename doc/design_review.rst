@@ -161,8 +161,12 @@ listed in the models document.
        L2s, so a flush can leave the newest data in an L2 while memory is
        reported clean.
      - data corruption
-     - Maintenance rows in the transaction table: look up LLC and filter,
-       SnpShared to an exclusive owner for clean, SnpInv to every holder for
-       flush, and write the newest data to memory before reporting done.
-     - Not covered. Maintenance is not built, and the directed clean and
-       flush tests with lines held M are not written. Not in the models.
+     - Maintenance transactions look up the LLC and the filter. A clean
+       sends SnpOnce to an exclusive owner, because an E owner may have
+       written its line silently, and a flush sends SnpInv to every holder.
+       The newest data goes to memory, and done waits for the write
+       responses.
+     - ``t_maint_clean_set_way``, ``t_maint_flush_set_way``,
+       ``t_maint_clean_range``, ``t_maint_flush_range`` (lines held M and
+       silently written E), ``t_maint_traffic``, ``t_maint_traffic_io``,
+       ``tb_maint_walker``. Not in the models.
