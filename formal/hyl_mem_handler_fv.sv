@@ -352,7 +352,7 @@ module hyl_mem_handler_fv (
     for (g = 0; g < PEND; g = g + 1) begin : g_pend
       always_comb begin
         if (!rst && pend_busy_reg[g] && pend_is_line_reg[g]) begin
-          h_pend_part : assert (dut.pend_part_reg[g] == line_reg[11:0]);
+          h_pend_part : assert (dut.pend_part_reg[g] == line_reg[15:0]);
         end
       end
     end

@@ -74,9 +74,9 @@ module hyl_mem_handler (
   localparam READ_COUNT_W = 5;
   localparam [READ_COUNT_W-1:0] MAX_READS = `HYL_MAX_MEM_READS;
 
-  // The pending list keeps line bits [11:0] only, to save flops. Lines that
-  // agree there are 256 KiB apart, and a false match only delays the access.
-  localparam PART_W = 12;
+  // The pending list keeps line bits [15:0] only. Lines of one slice that agree
+  // there are 4 MiB apart, and a false match only delays the access.
+  localparam PART_W = 16;
 
   localparam [1:0] WB_FREE = 2'd0;
   localparam [1:0] WB_RESERVED = 2'd1;

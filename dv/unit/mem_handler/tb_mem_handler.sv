@@ -384,11 +384,11 @@ module tb_mem_handler;
     return 0;
   endfunction
 
-  // The pending list may compare line bits [11:0] only, so such a match may delay a read
+  // The pending list may compare line bits [15:0] only, so such a match may delay a read
   function automatic bit line_near_write(int s, line_t line);
     if (line_written(s, line)) return 1;
     for (int p = 0; p < PEND; p++)
-    if (pend_busy[s][p] && pend_line[s][p][11:0] == line[11:0]) return 1;
+    if (pend_busy[s][p] && pend_line[s][p][15:0] == line[15:0]) return 1;
     return 0;
   endfunction
 
