@@ -615,11 +615,14 @@ module hyl_tracker #(
     pool_index_reg[1] <= pool_index_next[1];
   end
 
-  // Victim lines by writeback buffer entry
-  reg [`HYL_LINE_W-1:0] victim_line_reg[0:`HYL_WB_ENTRIES-1];
+  // Victim lines by writeback buffer entry. A victim lies in the set of the
+  // entry that evicts it, so only the bits above the set index are kept and
+  // the set comes back from the entry's own line.
+  reg [`HYL_LINE_W-1:SET_W] victim_high_reg[0:`HYL_WB_ENTRIES-1];
+  wire unused_victim_set = &{1'b0, v_line[SET_W-1:0]};
   always @(posedge clk) begin
     if (v_valid && e_wb_reserved[v_id]) begin
-      victim_line_reg[e_wb_index[v_id]] <= v_line;
+      victim_high_reg[e_wb_index[v_id]] <= v_line[`HYL_LINE_W-1:SET_W];
     end
   end
 
@@ -642,7 +645,7 @@ module hyl_tracker #(
   assign wb_send_index = e_wb_index[send_id];
   // A maintenance entry's own line is the one it writes
   assign wb_send_line    = (e_agent[send_id] == `HYL_MAINT_AGENT) ? e_line[send_id] :
-      victim_line_reg[e_wb_index[send_id]];
+      {victim_high_reg[e_wb_index[send_id]], e_line[send_id][SET_W-1:0]};
   assign wb_cancel_valid = w_wb_drop || (|e_cancel_req);
   assign wb_cancel_index = w_wb_drop ? e_wb_index[w_id] : e_wb_index[cancel_id];
   wire cancel_ack = wb_cancel_valid && !w_wb_drop;

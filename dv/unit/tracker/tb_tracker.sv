@@ -555,9 +555,13 @@ module tb_tracker;
   end
 
   // A dirty victim with an uncorrectable error goes to memory as it is
+  logic [`HYL_LINE_W-1:0] victim_line[`HYL_WB_ENTRIES];
   always @(posedge clk) begin
+    if (dut.u_tracker.v_valid && dut.u_tracker.e_wb_reserved[dut.u_tracker.v_id]) begin
+      victim_line[dut.u_tracker.e_wb_index[dut.u_tracker.v_id]] = dut.u_tracker.v_line;
+    end
     if (dut.da_done_valid && dut.da_done_err && (dut.da_done_slot >= `HYL_SLOT_WB_OUT)) begin
-      poisoned[dut.u_tracker.victim_line_reg[dut.da_done_slot-`HYL_SLOT_WB_OUT]] = 1;
+      poisoned[victim_line[dut.da_done_slot-`HYL_SLOT_WB_OUT]] = 1;
     end
   end
 
