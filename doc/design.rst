@@ -1057,6 +1057,15 @@ in ``syn/units.tsv``), so the units add up to the design's total. All eight
 slices have the same counts. The specification's limit is 8,000 flops a slice.
 The macro counts of the same runs match the SRAM table above.
 
+The I/O home side, maintenance, the memory-side buffer ports and the fabric's
+shorter FIFOs came later. A ``make synth`` run on the current RTL gave
+7,999 flops a slice in the non-inclusive build: tracker 4,729 (the victim
+lines now keep only the bits above the set index), memory handler 889 (with
+the maintenance fence), data array 767, tag pipeline 724, snoop filter 446,
+coherence engine 261, data buffer 89, maintenance walker 79 and replacement
+15. The fabric came to 14,211 flops and the I/O bridge to 3,561. The tables
+below keep the earlier run's figures and reasons.
+
 ====================  =========  =============  ===========================================
 Slice unit            Inclusive  Non-inclusive  Large groups and why they are flops
 ====================  =========  =============  ===========================================

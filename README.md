@@ -52,9 +52,18 @@ AXI4 slave, and software over APB. One clock near 400 MHz runs everything.
   class-of-service way masks that can change under traffic.
 - Up to 28 memory reads per slice, an eight-entry writeback buffer and a
   24-entry pending-write list with read-after-write checks.
-- Coherent I/O bridge that splits AXI4 bursts into line operations.
-- APB registers for class and I/O masks, insertion mode, interrupt, ECC logs
-  and event counters, with a C header in `sw/hyl_llc_regs.h`.
+- Coherent I/O port: an AXI4 slave that splits bursts into line operations.
+  Reads snoop an exclusive owner with SnpOnce and never allocate. Writes
+  invalidate every private copy before they become visible, keep per-ID
+  order, merge partial lines with the newest data, and allocate into at most
+  two ways per set given by the I/O mask.
+- Maintenance: clean and flush by set and way or by physical address range,
+  walked by every slice with up to four transactions in flight while core and
+  I/O traffic go on, and reported done only after every memory write it
+  caused has its response.
+- APB registers for class and I/O masks, insertion mode, maintenance,
+  interrupt, ECC logs and event counters, with a C header in
+  `sw/hyl_llc_regs.h`.
 
 ## Builds
 
@@ -88,23 +97,28 @@ make lint test elab mutants
 and top-level tests in the simulator, `make elab` checks both builds for
 latches, loops and undriven or multiply driven nets in synthesis, and
 `make mutants` applies the rows of `dv/mutants/mutants.tsv` to copies of the
-RTL and runs the test named for each. Outside CI,
-`make model` runs the Murphi models, `make synth` synthesizes the full design
-and `make pnr` lays out one slice at reduced capacity. tools/README.rst says
-which tool runs each step.
+RTL and runs the test named for each. Outside CI, `make regress` runs every
+random test on 50 seeds of 100,000 cycles in both builds, `make model` runs
+the Murphi models, `make formal` the proofs, `make coverage` the coverage
+build, `make synth` synthesizes the full design and reports slack and flops
+by unit, and `make pnr` lays out one slice at reduced capacity.
+tools/README.rst says which tool runs each step.
 
 ## Measured results
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Unloaded read hit, request to first data beat | 18 cycles | 15 cycles, both builds | `make test` (t_hit_latency) |
-| Uniform random read hits, eight cores, share of port bandwidth | 80% | 89.5%, both builds | `make test` (t_uniform_hits) |
-| Streaming misses, clean victims, share of both memory ports | 85% | 94.7%, both builds | `make test` (t_stream_clean) |
-| Streaming misses, dirty victims | 85% | 59.6% inclusive, 71.8% non-inclusive (missed) | `make test` (t_stream_dirty) |
-| Uniform hits with every clean eviction noisy | 80% | 85.9%, both builds | `make test` (t_compack_class) |
+| Uniform random read hits, eight cores, share of port bandwidth | 80% | 93.3%, both builds | `make test` (t_uniform_hits) |
+| Streaming misses, clean victims, share of both memory ports | 85% | 95.0%, both builds | `make test` (t_stream_clean) |
+| Streaming misses, dirty victims | 85% | 91.4% inclusive, 80.7% non-inclusive (missed) | `make test` (t_stream_dirty) |
+| Uniform hits with every clean eviction noisy | 80% | 83.6%, both builds | `make test` (t_compack_class) |
+| I/O reads, stream of full-line bursts, bytes per cycle | none set | 7.90 (24.7% of the port), both builds | `make test` (t_io_bandwidth) |
+| I/O writes, stream of full-line bursts, bytes per cycle | none set | 13.07 (40.8% of the port), both builds | `make test` (t_io_bandwidth) |
 | Metadata per LLC line, inclusive | 56 bits | 45 bits | by construction (doc/design.rst) |
 | Metadata per filter entry, non-inclusive | 44 bits | 42 bits | by construction (doc/design.rst) |
-| Flops per slice | under 8,000 | 7,407 inclusive, 7,798 non-inclusive | `make synth` |
+| Flops per slice | under 8,000 | 7,999 non-inclusive; 7,687 inclusive before the last change, which removed 80 flops from the tracker in both builds | `make synth` |
+| Full design at 2.5 ns, slow corner, before buffering | no negative slack | worst slack -525.5 ps non-inclusive; -1,019.2 ps inclusive before the last change (missed) | `make synth` |
 | One slice at `SET_W = 5`, 2.5 ns, slow and fast corners | no negative slack | setup +133.7 ps, hold +19.9 ps worst, inclusive, on the RTL before the snoop filter was connected | `make pnr` (doc/layout.rst) |
 
 ## Known issues
@@ -112,48 +126,80 @@ which tool runs each step.
 Each test named below is run by `make test` and expected to fail, so it does
 not fail the run. Every other gap is listed with its reason.
 
-- `t_io_read`, `t_io_write_full`, `t_io_write_partial`, `t_io_order`,
-  `t_io_mixed`, `t_model_io_commit_order`, `t_model_io_partial_read_error`,
-  `t_model_snponce_owner_presence`, `t_model_snponce_writeback_buffer`: the
-  slices do not implement the home side of the I/O messages yet. An IoRead or
-  IoWrite is decided as a ReadUnique from an agent without a presence bit
-  (SnpUnique instead of SnpOnce or SnpInv, a granted state instead of grant
-  "none" or IoReady), IoCommit and IoCancel are accepted and dropped, and the
-  I/O mask is unused. The I/O bridge itself is complete and passes its unit
-  test. The I/O port must not be used with this release.
-- `t_stream_dirty`: streaming misses with dirty victims reach 59.6% of both
-  memory ports (inclusive) and 71.8% (non-inclusive) against the 85% target,
-  after two attempts (48.0% at first). Memory read data needs both halves of
-  the data buffer's write port in one cycle, and memory writes both halves of
-  its read port, while data-array traffic keeps one half busy most cycles.
-  Separate buffer ports for memory traffic reached 91% in an experiment and
-  are not built.
-- Maintenance (clean and flush by set and way or by address range) runs in
-  every slice, but the suite has no top-level test of it yet, and the flops
-  it adds to a slice were counted from the RTL (doc/design.rst) and not
-  synthesized.
-- Mutant M018 (a writeback buffer reservation kept after the victim is
-  settled, freed only at retirement) survives every test tried, because no
-  test measures writeback-buffer occupancy, so it is left out of the CI run
-  (`MUTANT_IDS` in the Makefile). M021 is waived because its new text writes
-  the same constant zero, and M027 because the reset value it changes is
-  overwritten at allocation before any use (reasoned, not proved).
-- `make formal`: the bounded progress check of the read-data match
-  (`hyl_fabric_match progress`, depth 40) fails against a wait bound of 32
-  cycles that the specification does not state. The grant pointer now stays
-  on a waiting slice, which bounds the wait by the accept round-robin, but no
-  bound has been proved. All other 31 proofs pass. `make formal` is not in CI.
-- `make coverage` is not in CI. Its last run measured 98.8% of lines and
-  99.3% of branches over the passing tests before the snoop filter was
-  connected, and its cover point for a full pending-write list was not hit.
+- `t_stream_dirty/noninc`: streaming misses with dirty victims reach 80.7%
+  of both memory ports in the non-inclusive build against the 85% target.
+  Memory read data and memory writes now have buffer ports of their own,
+  which lifted the inclusive build from 59.6% to 91.4% and the non-inclusive
+  build from 71.8%. In the non-inclusive build the buffer is no longer the
+  limit. Requests live longer there (146 cycles on average against 134),
+  most likely because of snoop-filter back-invalidations, which caps 31
+  requests in flight per core near 85%. This was the third attempt, so the
+  miss is listed.
+- Timing at 2.5 ns is not met. `make synth` reports these worst paths by
+  unit before buffering, for the non-inclusive build on this RTL and for the
+  inclusive build on the RTL before the last tracker change. The tag
+  pipeline's initialization flag drives the write data of the tag macros
+  (-525.5 ps non-inclusive, -449.9 ps inclusive, load-bound). The tracker's
+  entry state takes the snoop response straight from the fabric (-501.4 ps,
+  -336.5 ps, logic depth). The data buffer's poison flags are loaded from
+  the memory port's read queue (-373.4 ps, -1,019.2 ps, load-bound, and the
+  figure moves from run to run with the netlist). The memory port's
+  read-address queue, the APB event sums, the replacement selector and the
+  fabric's grant masks start at tracker, tag pipeline or data array
+  registers (-295.7, -318.6, -174.7 and -158.3 ps non-inclusive, logic
+  depth). The data array's write path, the tag pipeline's bank reservations
+  and the tracker's write-stage paths were fixed. The tracker's
+  snoop-response path and the arbiter's round-robin masks were tried twice
+  each and are listed with the figures above. The repair run of
+  `make synth`, which buffers wide nets, was not run on this RTL.
+- The non-inclusive slice has 7,999 flops against the limit of 8,000, so
+  the next feature in the slice must first free flops. The last 80 came
+  from keeping only the bits above the set index of each victim line. A
+  shorter partial address in the pending-write list was tried as well and
+  dropped, because it halved the dirty stream.
+- Mutants: M007 (the tracker accepts upstream data without its ready) now
+  survives, because the memory-side buffer ports leave the core write port
+  free in every test, so no test refuses a core beat. M035 writes the same
+  constant zero as its old text, and an equivalence proof did not finish in
+  15 minutes on the tag pipeline's arbiter partition. Both are left out of
+  the CI run (`MUTANT_IDS` in the Makefile). M021 is waived because its new
+  text writes the same constant zero, and M027 because the reset value it
+  changes is overwritten at allocation before any use (reasoned, not
+  proved). M018 is caught by `t_wb_buffer_release` in the non-inclusive
+  build only.
+- `make formal` is not in CI. Its last full run took 48 minutes on a loaded
+  machine, and 26 of its 32 tasks passed while six reached their 600 s
+  limit. Four of those six (fabric request, response and data channels, and
+  the read-data match) passed when run alone. The memory handler's reach
+  task and the I/O read order task were not run again, and the memory
+  handler's harness does not drive the new maintenance fence input.
+- `make coverage` is not in CI and was not run on this RTL. Its last run
+  measured 98.8% of lines and 99.3% of branches before the snoop filter was
+  connected.
 - The commit hook cannot show park reasons or writeback-buffer occupancy, so
   three cover points of the test plan are measured by near-equivalents.
 - Second-review case 2 (read data against evictions) and case 5 (clean and
   flush) are not checked by the Murphi models, and the pipeline model is cut
   to one bank, no replacement policy and a one-way filter to fit its time
   limit.
-- The tracker reads its 40-entry arrays with 6-bit indexes that can pass the
-  end. Synthesis warns on each read, and the layout's equivalence proof
-  treats the out-of-range value as free.
-- `make pnr` was run on the inclusive build of one slice at `SET_W = 5` only.
-  No top-level test was run on a synthesized netlist.
+- `make pnr` was run on the inclusive build of one slice at `SET_W = 5`
+  only, before the snoop filter, the I/O home side, maintenance and the
+  memory-side buffer macros were added. No top-level test was run on a
+  synthesized netlist.
+- `hyl_tag_pipe.v`, `hyl_tracker.v` and `hyl_slice.v` are each about 1,000
+  lines and are not split.
+- Known performance weaknesses: in the non-inclusive build an I/O write to a
+  line with filter holders takes one more pass than it needs. I/O fill and
+  commit passes sometimes reserve a data bank they do not use. The
+  maintenance walk gets pipeline slots only when nothing else is eligible,
+  so heavy traffic slows it (the specification's walk bound holds only
+  without traffic). The read-data match bound assumes the slice keeps its
+  request up, and the I/O bridge's four data credits do not meet that
+  bound's credit condition at full rate.
+- The data buffer marks a whole slot as filled from memory. A slot filled
+  from memory and then overwritten by one beat only would read a stale other
+  beat. No path of the tracker writes one beat alone, by reading of the RTL,
+  but no check enforces it.
+- The simulator sometimes restarts a run after an internal fault when the
+  machine is heavily loaded, and the run then takes several times longer.
+  The results were correct in every case seen.
