@@ -46,7 +46,7 @@ PNR_SIGNOFF = $(PNR_FLOW) -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yo
 PNR_REF = gatesyn ref --top $(PNR_TOP) $(addprefix -G,$(subst $(comma), ,$(PNR_PARAMETERS))) \
 	$(addprefix --lib ,$(firstword $(SYNTH_CELL_LIBS)) $(PNR_MACRO_LIBS)) \
 	--findings $(PNR_EQ_DIR)/in/ref.findings -o $(PNR_EQ_DIR)/in/ref.v -f $(FILELIST)
-PNR_EQCHECK = (cd $(PNR_EQ_DIR) && eqcheck --config job.yaml)
+PNR_EQUIV = (cd $(PNR_EQ_DIR) && eqcheck --config job.yaml)
 PNR_EQ_JOB = sed "s|^liberty_files: LIBS|liberty_files: ['$(subst $(space),'$(comma) ',$(strip $(SYNTH_CELL_LIBS) $(PNR_MACRO_LIBS)))']|" \
 	tools/pnr_eqcheck.yaml > $(PNR_EQ_DIR)/job.yaml
 
