@@ -150,7 +150,7 @@ pnr: $(FILELIST) $(PNR_CONFIG) $(PNR_SDC) syn/pnr_signoff.tcl
 	cp -r $(PNR_SYNTH_DIR)/stages $(PNR_EQ_DIR)/in/stages
 	$(PNR_EQ_JOB)
 	$(PNR_REF)
-	status=0; $(PNR_EQCHECK) || status=$$?; echo "equivalence_faults $$status" >> $(PNR_ROOT)/signoff.txt
+	status=0; $(PNR_EQUIV) || status=$$?; echo "equivalence_faults $$status" >> $(PNR_ROOT)/signoff.txt
 	status=0; $(call PNR_GATE_SIM,$(PNR_NETLIST)) || status=$$?; \
 		echo "synthesized_reset_faults $$status" >> $(PNR_ROOT)/signoff.txt
 	status=0; $(call PNR_GATE_SIM,$(PNR_RESULTS)/6_final.v) || status=$$?; \
