@@ -4,6 +4,8 @@ BUILD_DIR ?= build
 FLOW_HOME ?= /opt/orfs/flow
 JOBS ?= $(shell nproc)
 TEST_TIMEOUT ?= 600
+# A subset while working: make test TESTS="t_smoke tb_tracker"
+TESTS ?=
 VERILATOR_JOBS ?= 2
 
 TOP := hyl_llc_top
@@ -75,7 +77,7 @@ $(addprefix elab-,$(BUILDS)): elab-%: $(FILELIST) $(MACRO_STUBS)
 test: $(BUILD_DIR)/test_ref
 	$(BUILD_DIR)/test_ref
 	python3 dv/run_tests.py --build-dir $(BUILD_DIR)/test --jobs $(JOBS) \
-		--timeout $(TEST_TIMEOUT)
+		--timeout $(TEST_TIMEOUT) $(addprefix --only ,$(TESTS))
 
 REF_SOURCES := dv/model/hyl_ref.c dv/model/hyl_ref_maint.c
 
