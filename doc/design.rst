@@ -814,7 +814,10 @@ because a valid bit that is reset guards each of them. After reset each
 slice's tag pipeline walks the 256 rows of each bank, the four banks in
 parallel, and writes zero into all tag columns and replacement rows. A zero
 tag entry is invalid with an empty vector, and a zero row gives all ways
-RRPV 0.
+RRPV 0. The walk uses the write stage's own registers: the row count sits in
+the set bits of its line register, and its tag word and replacement row are
+held at zero. The macros' data and address pins therefore see the same
+registers as in normal operation, and only the enables take the walk flag.
 
 Until the walk is done, the slice's ``init_done`` is low, the tracker accepts
 nothing and the pass arbiter is disabled. The fabric waits for all eight

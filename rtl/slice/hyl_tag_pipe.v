@@ -335,18 +335,10 @@ module hyl_tag_pipe #(
   endfunction
 
   // Initialization walk
-  reg [ROW_W:0] init_count_reg;
-  wire initializing = !init_count_reg[ROW_W];
+  reg  initializing_reg;
+  wire initializing = initializing_reg;
   wire sf_init_done;
   assign init_done = !initializing && sf_init_done;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      init_count_reg <= {(ROW_W + 1) {1'b0}};
-    end else if (initializing) begin
-      init_count_reg <= init_count_reg + 1'b1;
-    end
-  end
 
   // Stage registers
   reg s1_valid_reg;
@@ -792,7 +784,6 @@ module hyl_tag_pipe #(
 
     // Decide to write
     w_id_reg <= d_id_reg;
-    w_line_reg <= d_scan ? d_scan_line : d_line_reg;
     w_kind_reg <= d_kind_reg;
     w_evt_reg <= d_evt_reg || evt_d;
     w_act_reg <= a_act;
@@ -808,9 +799,7 @@ module hyl_tag_pipe #(
     w_way_reg <= d_write_way;
     w_llc_way_reg <= d_llc_way;
     w_tag_write_reg <= a_tag_write;
-    w_tag_word_reg <= d_tag_word;
     w_repl_write_reg <= a_repl_valid;
-    w_rrpv_reg <= repl_rrpv_out;
     w_snoop_reg <= a_snoop;
     w_snp_targets_reg <= a_snp_targets;
     w_snp_primary_valid_reg <= a_snp_primary_valid;
@@ -847,6 +836,26 @@ module hyl_tag_pipe #(
     c_data_reg[1] <= c_data_reg[0];
     c_data_reg[2] <= c_data_reg[1];
     c_data_reg[3] <= c_data_reg[2];
+  end
+
+  // The initialization walk counts rows in the write stage's line register
+  // and writes zeros from its tag word and replacement row. The macros then
+  // see those registers alone, and no walk flag sits on their data or
+  // address pins.
+  always @(posedge clk) begin
+    if (rst) begin
+      initializing_reg <= 1'b1;
+      w_line_reg <= {`HYL_LINE_W{1'b0}};
+      w_tag_word_reg <= {TAG_ENTRY_W{1'b0}};
+      w_rrpv_reg <= {ROW_BITS{1'b0}};
+    end else if (initializing) begin
+      initializing_reg <= !(&w_line_reg[SET_W-1:2]);
+      w_line_reg[SET_W-1:2] <= w_line_reg[SET_W-1:2] + 1'b1;
+    end else begin
+      w_line_reg <= d_scan ? d_scan_line : d_line_reg;
+      w_tag_word_reg <= d_tag_word;
+      w_rrpv_reg <= repl_rrpv_out;
+    end
   end
 
   // Write stage
@@ -1129,7 +1138,7 @@ module hyl_tag_pipe #(
   assign commit_llc_dirty = c_out[`HYL_ID_W+3+`HYL_NUM_CORES];
 
   // SRAM ports: S1 reads, the write stage writes or reads the victim, and the
-  // initialization walk clears every row
+  // initialization walk writes every row of all four banks
   wire [1:0] s1_bank = s1_line_reg[1:0];
   genvar b;
   generate
@@ -1140,34 +1149,17 @@ module hyl_tag_pipe #(
       wire w_repl_here = w_side && w_repl_write_reg && (w_bank == b);
       wire [`HYL_WAYS-1:0] w_way_bit = {{(`HYL_WAYS - 1) {1'b0}}, 1'b1} << w_llc_way_reg;
 
-      // Each bank keeps its own copy of the walk flag. With one shared flag,
-      // synthesis merges the four banks' write data gates, and each gate then
-      // drives the pins of all 64 tag macros.
-      reg init_here_reg;
-      always @(posedge clk) begin
-        if (rst) begin
-          init_here_reg <= 1'b1;
-        end else begin
-          init_here_reg <= initializing && !(&init_count_reg[ROW_W-1:0]);
-        end
-      end
+      assign tag_ce[b*`HYL_WAYS+:`HYL_WAYS] = (initializing || s1_here) ? {`HYL_WAYS{1'b1}} :
+          (w_write_here || w_reread_here) ? w_way_bit : {`HYL_WAYS{1'b0}};
+      assign tag_we[b] = initializing || (!s1_here && w_write_here);
+      assign tag_addr[b*ROW_W+:ROW_W] = s1_here ? s1_line_reg[SET_W-1:2] : w_line_reg[SET_W-1:2];
+      assign tag_wdata[b*TAG_ENTRY_W+:TAG_ENTRY_W] = w_tag_word_reg;
 
-      assign tag_ce[b*`HYL_WAYS+:`HYL_WAYS] = init_here_reg ? {`HYL_WAYS{1'b1}} :
-          s1_here ? {`HYL_WAYS{1'b1}} : (w_write_here || w_reread_here) ? w_way_bit :
-          {`HYL_WAYS{1'b0}};
-      assign tag_we[b] = init_here_reg || (!s1_here && w_write_here);
-      assign tag_addr[b*ROW_W+:ROW_W] = init_here_reg ? init_count_reg[ROW_W-1:0] :
-          s1_here ? s1_line_reg[SET_W-1:2] : w_line_reg[SET_W-1:2];
-      assign tag_wdata[b*TAG_ENTRY_W+:TAG_ENTRY_W] = init_here_reg ? {TAG_ENTRY_W{1'b0}} :
-          w_tag_word_reg;
-
-      assign repl_ce[b] = init_here_reg || s1_here || w_repl_here;
-      assign repl_we[b] = init_here_reg || (!s1_here && w_repl_here);
-      assign repl_addr[b*ROW_W+:ROW_W] = init_here_reg ? init_count_reg[ROW_W-1:0] :
-          s1_here ? s1_line_reg[SET_W-1:2] : w_line_reg[SET_W-1:2];
-      assign repl_wdata[b*ROW_BITS+:ROW_BITS] = init_here_reg ? {ROW_BITS{1'b0}} : w_rrpv_reg;
+      assign repl_ce[b] = initializing || s1_here || w_repl_here;
+      assign repl_we[b] = initializing || (!s1_here && w_repl_here);
+      assign repl_addr[b*ROW_W+:ROW_W] = s1_here ? s1_line_reg[SET_W-1:2] : w_line_reg[SET_W-1:2];
+      assign repl_wdata[b*ROW_BITS+:ROW_BITS] = w_rrpv_reg;
     end
   endgenerate
-
 
 endmodule
