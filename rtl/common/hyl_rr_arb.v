@@ -22,11 +22,26 @@ module hyl_rr_arb #(
 
   assign grant = (|masked_req) ? masked_grant : plain_grant;
 
-  // Requesters above the granted one rank first next time
+  // Requesters above the granted one rank first next time. The grant is the
+  // lowest request of its group, so we take the next mask from the requests
+  // directly, beside the grant and not behind it.
+  reg [N-1:0] masked_above;
+  reg [N-1:0] plain_above;
+  integer index;
+
+  always @(*) begin
+    masked_above[0] = 1'b0;
+    plain_above[0]  = 1'b0;
+    for (index = 1; index < N; index = index + 1) begin
+      masked_above[index] = masked_above[index-1] || masked_req[index-1];
+      plain_above[index]  = plain_above[index-1] || req[index-1];
+    end
+  end
+
   always @(*) begin
     mask_next = mask_reg;
-    if (advance && (|grant)) begin
-      mask_next = ~((grant << 1) - 1'b1);
+    if (advance && (|req)) begin
+      mask_next = (|masked_req) ? masked_above : plain_above;
     end
   end
 
