@@ -132,17 +132,19 @@ module hyl_repl #(
 
   assign rrpv_out = rrpv_update;
 
-  // Set dueling selector, moved by misses that find a victim in leader sets
+  // Set dueling selector, moved by misses that find a victim in leader sets.
+  // The operation comes late from the coherence engine, so both saturating
+  // steps are formed from the register alone and the operation only selects.
   wire count_miss = op_valid && op == OP_VICTIM && victim_found && dynamic;
+  wire [SELECTOR_W-1:0] selector_up = (selector_reg == SELECTOR_MAX) ? selector_reg :
+      selector_reg + 1'b1;
+  wire [SELECTOR_W-1:0] selector_down = (selector_reg == {SELECTOR_W{1'b0}}) ? selector_reg :
+      selector_reg - 1'b1;
+  wire [SELECTOR_W-1:0] selector_leader = brrip_leader ? selector_down :
+      srrip_leader ? selector_up : selector_reg;
 
   always @(*) begin
-    selector_next = selector_reg;
-    if (count_miss && srrip_leader && selector_reg != SELECTOR_MAX) begin
-      selector_next = selector_reg + 1'b1;
-    end
-    if (count_miss && brrip_leader && selector_reg != {SELECTOR_W{1'b0}}) begin
-      selector_next = selector_reg - 1'b1;
-    end
+    selector_next = count_miss ? selector_leader : selector_reg;
   end
 
   // One BRRIP fill in 32 inserts at the long interval
