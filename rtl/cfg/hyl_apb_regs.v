@@ -377,10 +377,11 @@ module hyl_apb_regs #(
     end
   end
 
-  // Event counters. The per-cycle sums are registered first to keep the
-  // population count out of the 32-bit add.
-  reg [EVT_SUM_W-1:0] evt_sum_reg[0:EVENTS-1];
-  wire [EVENTS*EVT_SUM_W-1:0] evt_sum_next;
+  // Event counters, added in two stages. The slices' event pulses come out
+  // of their own logic, so they are registered as they arrive, and the next
+  // cycle adds their population count to the counter.
+  reg [SLICES*EVENTS-1:0] evt_reg;
+  wire [EVENTS*EVT_SUM_W-1:0] evt_sum;
   reg [31:0] evt_count_reg[0:EVENTS-1];
 
   genvar e;
@@ -389,25 +390,25 @@ module hyl_apb_regs #(
     for (e = 0; e < EVENTS; e = e + 1) begin : g_evt_sum
       wire [SLICES-1:0] raised;
       for (sl = 0; sl < SLICES; sl = sl + 1) begin : g_slice
-        assign raised[sl] = evt[sl*EVENTS+e];
+        assign raised[sl] = evt_reg[sl*EVENTS+e];
       end
-      assign evt_sum_next[e*EVT_SUM_W+:EVT_SUM_W] = count_slices(raised);
+      assign evt_sum[e*EVT_SUM_W+:EVT_SUM_W] = count_slices(raised);
     end
   endgenerate
 
   always @(posedge clk) begin
     if (rst) begin
+      evt_reg <= {(SLICES * EVENTS) {1'b0}};
       for (i = 0; i < EVENTS; i = i + 1) begin
-        evt_sum_reg[i]   <= {EVT_SUM_W{1'b0}};
         evt_count_reg[i] <= 32'd0;
       end
     end else begin
+      evt_reg <= evt;
       for (i = 0; i < EVENTS; i = i + 1) begin
-        evt_sum_reg[i] <= evt_sum_next[i*EVT_SUM_W+:EVT_SUM_W];
         if (write_ok && hit_evt && (evt_index == i[2:0])) begin
           evt_count_reg[i] <= s_apb_pwdata;
         end else begin
-          evt_count_reg[i] <= evt_count_reg[i] + {{(32 - EVT_SUM_W) {1'b0}}, evt_sum_reg[i]};
+          evt_count_reg[i] <= evt_count_reg[i] + {{(32 - EVT_SUM_W) {1'b0}}, evt_sum[i*EVT_SUM_W+:EVT_SUM_W]};
         end
       end
     end
