@@ -1,6 +1,7 @@
 // Bound checker for hyl_rr_arb
 module hyl_rr_arb_chk #(
-    parameter N = 4
+    parameter N = 4,
+    parameter DEFER = 0
 ) (
     input logic         clk,
     input logic         rst,
@@ -20,6 +21,15 @@ module hyl_rr_arb_chk #(
   a_grant_when_requested :
   assert property (@(posedge clk) disable iff (rst) (|req) |-> (|grant))
   else $error("hyl_rr_arb: requests %b but no grant", req);
+
+  // A deferred pointer moves in the cycle after its grant, when nobody requests
+  generate
+    if (DEFER != 0) begin : g_defer
+      a_defer_idle :
+      assert property (@(posedge clk) disable iff (rst) advance |-> (req == '0))
+      else $error("hyl_rr_arb: deferred advance with requests %b", req);
+    end
+  endgenerate
 
   // A requester that stays up is passed over by at most N - 1 taken grants
   generate
@@ -43,7 +53,8 @@ module hyl_rr_arb_chk #(
 endmodule
 
 bind hyl_rr_arb hyl_rr_arb_chk #(
-    .N(N)
+    .N    (N),
+    .DEFER(DEFER)
 ) u_hyl_rr_arb_chk (
     .clk    (clk),
     .rst    (rst),

@@ -3,8 +3,11 @@
 // Round-robin arbiter. The pointer is kept as a thermometer mask of the
 // requesters that rank first. It moves past the granted requester only when
 // the caller reports the grant as taken (advance), which is what iSLIP needs.
+// With DEFER set, advance reports the grant of the previous cycle, and the
+// caller must hold every request low in that cycle.
 module hyl_rr_arb #(
-    parameter N = 4
+    parameter N = 4,
+    parameter DEFER = 0
 ) (
     input  wire         clk,
     input  wire         rst,
@@ -17,33 +20,53 @@ module hyl_rr_arb #(
   reg  [N-1:0] mask_next;
 
   wire [N-1:0] masked_req = req & mask_reg;
-  wire [N-1:0] masked_grant = masked_req & (~masked_req + 1'b1);
-  wire [N-1:0] plain_grant = req & (~req + 1'b1);
 
-  assign grant = (|masked_req) ? masked_grant : plain_grant;
-
-  // Requesters above the granted one rank first next time. The grant is the
-  // lowest request of its group, so we take the next mask from the requests
-  // directly, beside the grant and not behind it.
-  reg [N-1:0] masked_above;
-  reg [N-1:0] plain_above;
-  integer index;
-
-  always @(*) begin
-    masked_above[0] = 1'b0;
-    plain_above[0]  = 1'b0;
-    for (index = 1; index < N; index = index + 1) begin
-      masked_above[index] = masked_above[index-1] || masked_req[index-1];
-      plain_above[index]  = plain_above[index-1] || req[index-1];
+  // Requesters above the lowest request of each group, by a log-depth prefix
+  // OR. Above the grant is the next mask.
+  function [N-1:0] above_lowest;
+    input [N-1:0] bits;
+    integer span;
+    begin
+      above_lowest = bits << 1;
+      for (span = 1; span < N; span = span * 2) begin
+        above_lowest = above_lowest | (above_lowest << span);
+      end
     end
-  end
+  endfunction
 
-  always @(*) begin
-    mask_next = mask_reg;
-    if (advance && (|req)) begin
-      mask_next = (|masked_req) ? masked_above : plain_above;
+  wire [N-1:0] masked_above = above_lowest(masked_req);
+  wire [N-1:0] plain_above = above_lowest(req);
+
+  assign grant = (|masked_req) ? (masked_req & ~masked_above) : (req & ~plain_above);
+
+  generate
+    if (DEFER != 0) begin : g_defer
+      // A taken grant moves the pointer one cycle late, from the requests
+      // kept for it. Nobody requests in that cycle, so nobody sees the old
+      // pointer, and neither the taken signal nor the next mask lies on the
+      // grant's path.
+      reg  [N-1:0] req_reg;
+      wire [N-1:0] masked_taken = req_reg & mask_reg;
+
+      always @(posedge clk) begin
+        req_reg <= req;
+      end
+
+      always @(*) begin
+        mask_next = mask_reg;
+        if (advance) begin
+          mask_next = (|masked_taken) ? above_lowest(masked_taken) : above_lowest(req_reg);
+        end
+      end
+    end else begin : g_now
+      always @(*) begin
+        mask_next = mask_reg;
+        if (advance && (|req)) begin
+          mask_next = (|masked_req) ? masked_above : plain_above;
+        end
+      end
     end
-  end
+  endgenerate
 
   always @(posedge clk) begin
     if (rst) begin

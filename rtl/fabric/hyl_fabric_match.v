@@ -121,13 +121,16 @@ module hyl_fabric_match #(
 
       assign accepted[d] = |accept_by_dest[d*NS+:NS];
 
+      // The destination sits out the cycle after an accepted grant, so its
+      // pointer moves then, on the registered acceptance
       hyl_rr_arb #(
-          .N(NS)
+          .N    (NS),
+          .DEFER(1)
       ) u_grant_arb (
           .clk    (clk),
           .rst    (rst),
           .req    (request),
-          .advance(accepted[d]),
+          .advance(dest_busy_reg[d]),
           .grant  (grant_by_dest[d*NS+:NS])
       );
     end
@@ -136,26 +139,29 @@ module hyl_fabric_match #(
   // Accept: one destination per slice
   generate
     for (s = 0; s < NS; s = s + 1) begin : g_slice
+      // Likewise the slice sits out the cycle after its go
       hyl_rr_arb #(
-          .N(NA)
+          .N    (NA),
+          .DEFER(1)
       ) u_accept_arb (
           .clk    (clk),
           .rst    (rst),
           .req    (grant_by_slice[s*NA+:NA]),
-          .advance(1'b1),
+          .advance(go_reg[s]),
           .grant  (accept_by_slice[s*NA+:NA])
       );
     end
   endgenerate
 
-  // Go to the matched slices
+  // Go to the matched slices. A slice with any grant accepts one, so its go
+  // needs the grants alone.
   always @(*) begin
     go_next = {NS{1'b0}};
     go_agent_next = {NS * `HYL_AGENT_W{1'b0}};
     for (slice = 0; slice < NS; slice = slice + 1) begin
+      go_next[slice] = |grant_by_slice[slice*NA+:NA];
       for (dest = 0; dest < NA; dest = dest + 1) begin
         if (accept_by_slice[slice*NA+dest]) begin
-          go_next[slice] = 1'b1;
           go_agent_next[slice*`HYL_AGENT_W+:`HYL_AGENT_W] = dest[`HYL_AGENT_W-1:0];
         end
       end
