@@ -699,8 +699,9 @@ Read-data outputs           2,635  One 274-bit beat register per agent, and per 
                                    four-stage delay line of go and agent that steers both beats
 Snoop and response outputs    824  One flit register per destination, six-bit credit counters
                                    (a core may offer up to 63 credits)
-Read-data match               257  Credit counters, go and agent registers, busy flags, grant
-                                   and accept pointers, top diagonal
+Read-data match               401  Credit counters, go and agent registers, busy flags, grant
+                                   and accept pointers, top diagonal, and each arbiter's
+                                   requests of the last cycle (144) for its late pointer move
 ==========================  =====  ============================================================
 
 Read-data match
@@ -746,6 +747,14 @@ of its requests, which keeps the credit input away from the grant arbiters.
 The two credits of a matched line are also taken from the counter in the
 busy cycle after the match rather than in the match cycle itself, which
 takes the match result off the counter's input.
+
+The pointers move late for the same reason. Each grant and accept arbiter
+keeps the requests it saw, and its pointer moves past the taken grant in the
+busy cycle that follows (``DEFER`` of ``hyl_rr_arb``), driven by the
+registered busy flag or go. Nobody requests the arbiter in that cycle, so
+every match is the same as with an immediate move. A slice's go is the OR of
+its grants, since a slice with a grant always accepts one, and only the
+agent number waits for the accept arbiter.
 
 I/O bridge
 ----------
@@ -868,6 +877,47 @@ Beat 1 follows one cycle later in its fixed write slot, so it is always in
 the buffer in time. Cycle 12 does no work. It keeps the distance from go to
 beat 0 at three cycles, which the crossbar relies on, and it is the first
 cycle to take back if a stage has to be added elsewhere on this path.
+
+Timing
+~~~~~~
+
+The figures below come from runs of the synthesis recipe on one unit at a
+time (one slice with ``TOP=hyl_slice``, the fabric, the register block), at
+the slow corner with ideal clocks and reset left out of the timing. A unit's
+ports take the 500 ps delays of ``syn/hyl_slice.sdc``, except the fabric's
+read-data requests, which get the 1,319 ps at which the inclusive slice
+drives ``m_ddat_req``. A unit's worst slack moves by up to about 150 ps from
+run to run as the rest of the netlist changes, so small differences mean
+little.
+
+==============================  =====================  ====================
+Worst slack (ps)                Before                 After
+==============================  =====================  ====================
+Tag pipeline, inclusive         -129.1, 2,757 failing  -173.5, 2 failing
+Tag pipeline, non-inclusive     -374.1, 2,039 failing  -73.2, 9 failing
+Replacement, non-inclusive      +251.8                 +299.2
+Match go and busy flags         -194.0                 -140.7
+Match grant pointers            -217.3                 +781.5
+Match accept pointers           -285.5                 +358.3
+Event count inputs (APB)        +1,566.8               +1,947.9
+Event counter add (APB)         +464.1                 +393.8
+==============================  =====================  ====================
+
+Before the change, the tag pipeline's worst paths drove the tag macros'
+write data from the initialization flag. They no longer fail, and what is
+left runs from the pass arbiter into the S1 registers. The event inputs now
+end in a register after one gate, so the slice's own event logic (about
+2.0 ns before its ``evt`` port) no longer shares a cycle with the population
+count.
+
+The read-data match still fails when the request arrives as late as the
+slice drives it. What is left runs from the request through the grant and
+accept arbiters into the busy flags and the go agent registers, which is the
+single iSLIP step itself. Registering the match would add a cycle between
+request and go and make the hit path 16 cycles. That needs the tracker to hold back its request by one more cycle against data
+array writes (``write_in_3``) and never to leave a request up after the go
+that empties it, because a go without data loses the destination's two
+credits, so it was not made here.
 
 Special cases
 -------------
@@ -1068,8 +1118,12 @@ shorter FIFOs came later. A ``make synth`` run on the current RTL gave
 lines now keep only the bits above the set index), memory handler 889 (with
 the maintenance fence), data array 767, tag pipeline 724, snoop filter 446,
 coherence engine 261, data buffer 89, maintenance walker 79 and replacement
-15. The fabric came to 14,211 flops and the I/O bridge to 3,561. The tables
-below keep the earlier run's figures and reasons.
+15. The fabric came to 14,211 flops and the I/O bridge to 3,561. Moving the
+tag initialization into the write stage's registers then saved nine flops a
+slice, and a run of one slice gave 7,990 (non-inclusive) and 7,598
+(inclusive). The late pointer moves of the read-data match added 144 flops
+to the fabric and the registered event bits 32 to the register block. The
+tables below keep the earlier run's figures and reasons.
 
 ====================  =========  =============  ===========================================
 Slice unit            Inclusive  Non-inclusive  Large groups and why they are flops
