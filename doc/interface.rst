@@ -950,39 +950,59 @@ MAINT_CTRL and its operands are given in the registers described under
 Selecting lines
 ~~~~~~~~~~~~~~~
 
-Each of the eight slices walks its own arrays, all at the same time. A walk
-is a series of visits. A visit reads one way of one set, either an LLC way or,
-in the non-inclusive build, a filter way, and selects the line it finds there
-when that line is valid and matches the operands.
+Each of the eight slices walks its own part of the operation, all at the same
+time. A walk has one of two forms, a walk by sets or a walk by address.
 
-===========  ===================================================  ===================================
-Mode         Visits in every slice                                Line selected when
-===========  ===================================================  ===================================
-Set and way  Sets FIRST_SET to LAST_SET, in each of them the LLC  The LLC way is valid, or the filter
-             ways of LLC_WAYS and the filter ways of FILTER_WAYS  entry's vector is not empty
-Range        Every set, in each of them every LLC way and, in     As above, and the line lies in the
-             the non-inclusive build, every filter way            range
-===========  ===================================================  ===================================
+A walk by sets is a series of visits. A visit reads one way of one set, either
+an LLC way or, in the non-inclusive build, a filter way, and selects the line
+it finds there when that line is valid and matches the operands. Every
+set-and-way operation is walked by sets, and so is a range of at least 16,384
+lines (2 to the power SET_W + 4, the LLC line places of one slice).
+
+A range of fewer than 16,384 lines, one whose last line minus its first line
+is below 16,383, is walked by address. Every slice steps through the lines of
+the range from the first to the last, at most one line per cycle, and skips
+each line that the XOR fold of `Addresses`_ gives to another slice. Every line
+of its own is selected, whether a cache holds it or not, and its maintenance
+transaction looks it up in the LLC and, in the non-inclusive build, in the
+snoop filter with its first pass. A line that no cache holds then commits as
+the first row of the table under `Transactions`_ says. For example, a range of one line issues
+exactly one transaction, in the line's home slice, and the other seven slices
+finish without one. A range that ends at line 0x3FF_FFFF_FFFF, the top of the
+48-bit space, is walked like any other.
+
+===========  ====================================================  ===================================
+Mode         Visits or steps in every slice                        Line selected when
+===========  ====================================================  ===================================
+Set and way  Visits to sets FIRST_SET to LAST_SET, in each of      The LLC way is valid, or the filter
+             them the LLC ways of LLC_WAYS and the filter ways of  entry's vector is not empty
+             FILTER_WAYS
+Range, by    Visits to every set, in each of them every LLC way    As above, and the line lies in the
+sets         and, in the non-inclusive build, every filter way     range
+Range, by    One step per line of the range                        The line maps to the slice
+address
+===========  ====================================================  ===================================
 
 A set-and-way operation walks the same sets and ways in all eight slices. A
-range operation covers every line of the range, whichever slice it maps to,
-because each slice checks all of its own lines against the range. Class
-masks and the I/O mask play no part in the walk.
+range operation covers every line of the range, whichever slice it maps to.
+Class masks and the I/O mask play no part in the walk.
 
-A slice visits the filter ways before the LLC ways. It takes the ways in
-increasing order, and for each way it visits the walked sets in increasing
-order, so consecutive visits fall in different sets and banks. Every walked
-set and way is visited once, with one exception. A visit that finds the way
-locked by a transaction in flight (a victim under replacement, a way being
-filled, or a way held by any other entry) is repeated later, and again,
-until it finds the way unlocked. It then selects the line that the way holds
-at that time.
+In a walk by sets a slice visits the filter ways before the LLC ways. It
+takes the ways in increasing order, and for each way it visits the walked
+sets in increasing order, so consecutive visits fall in different sets and
+banks. Every walked set and way is visited once, with one exception. A visit
+that finds the way locked by a transaction in flight (a victim under
+replacement, a way being filled, or a way held by any other entry) is
+repeated after a pause of at most eight cycles, and again, until it finds the
+way unlocked. It then selects the line that the way holds at that time.
 
 Each selection issues one maintenance transaction for the line in its home
-slice. In the non-inclusive build a line that is held both in the LLC and in
-the filter is selected by two visits, and the second transaction finds the
-state left by the first. A clean of such a line therefore commits twice, and
-a flush commits once, unless the line comes back in between.
+slice. In a walk by sets in the non-inclusive build, a line that is held both
+in the LLC and in the filter is selected by two visits, and the second
+transaction finds the state left by the first. A clean of such a line
+therefore commits twice, and a flush commits once, unless the line comes back
+in between. A walk by address selects every line once, so a clean of the
+same line commits once.
 
 Transactions
 ~~~~~~~~~~~~
@@ -1067,34 +1087,72 @@ flush may be cached when DONE is set.
 Completion and the walk bound
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A slice has finished its part when it has made all of its visits, every
-transaction it issued has retired, and every memory write that it issued up
-to that point has its write response. This includes writes of other
+A slice has finished its part when it has made all of its visits or steps,
+every transaction it issued has retired, and every memory write that it
+issued up to that point has its write response. This includes writes of other
 transactions that were in flight then. The operation finishes when all eight
 slices have finished, so DONE is set only after the write response of the
 last memory write that the operation caused.
 
 A slice keeps at most four maintenance transactions in flight, so at least
-28 tracker entries stay open to core and I/O requests. Visits have the
-lowest priority in the slice's pipeline, below new requests, and core and
-I/O traffic go on during a walk. A walk slows down under heavy traffic, and
-the bound below holds only without it.
+28 tracker entries stay open to core and I/O requests, and core and I/O
+traffic go on during a walk. Two rules keep a walk moving under that traffic.
 
-Let V be the number of visits of a slice without repeats, T the number of
-transactions it issues, and Tm and Tc as in `Retirement bound`_. With no
-other traffic, DONE is set within 5 x V + ceil(T / 4) x (2 x Tm + 2 x Tc + 256)
-+ Tm + 64 cycles of the access phase of the start.
+- A visit gets a pipeline pass when no other pass is eligible, and in any
+  case once it has waited 16 cycles. From then on it goes ahead of new
+  request passes of the tracker, which are held back until it has its pass.
+  It never goes ahead of completions (fills, snoop results, victim work) or
+  evictions, which keep their reserved share.
+- A selected line whose transaction finds no free tracker entry holds a
+  reservation. The next entry to retire goes to the walker, and the slice
+  takes no core or I/O request in that cycle. While it waits, a walk by sets
+  starts no visit, and a walk by address takes no step.
 
-=============  ================================  ========================================
-Mode           V in the inclusive build          V in the non-inclusive build
-=============  ================================  ========================================
-Set and way    (LAST_SET - FIRST_SET + 1) x the  (LAST_SET - FIRST_SET + 1) x the number
-               number of bits in LLC_WAYS        of bits in LLC_WAYS and FILTER_WAYS
-Range          16,384 (1,024 sets x 16 ways)     28,672 (1,024 sets x 28 ways)
-=============  ================================  ========================================
+Let V be the number of visits of a slice without repeats, or the number of
+lines of the range in a walk by address, T the number of transactions it
+issues, and Tm and Tc as in `Retirement bound`_.
 
-For example, a range clean of an inclusive cache that holds no valid line
-issues no transaction and finishes within 81,920 + Tm + 64 cycles.
+=========================  ================================  ========================================
+Form                       V in the inclusive build          V in the non-inclusive build
+=========================  ================================  ========================================
+Set and way                (LAST_SET - FIRST_SET + 1) x the  (LAST_SET - FIRST_SET + 1) x the number
+                           number of bits in LLC_WAYS        of bits in LLC_WAYS and FILTER_WAYS
+Range, by sets             16,384 (1,024 sets x 16 ways)     28,672 (1,024 sets x 28 ways)
+Range, by address          Lines in the range                Lines in the range
+=========================  ================================  ========================================
+
+In a walk by address, T is the number of lines of the range that map to the
+slice. In a walk by sets, T is at most the number of valid lines visited.
+
+With no other traffic, DONE is set within 5 x V + ceil(T / 4) x (2 x Tm + 2 x
+Tc + 256) + Tm + 64 cycles of the access phase of the start. For example, a
+range clean of an inclusive cache that holds no valid line issues no
+transaction and finishes within 81,920 + Tm + 64 cycles, and a one-line
+flush finishes within 5 + 2 x Tm + 2 x Tc + 256 + Tm + 64 cycles.
+
+Under any core and I/O traffic that keeps to the link rules, let S = 2 x Tm
++ 2 x Tc + 64, R = 40 x S (the retirement bound), and W = S + 20. A visit
+gets its pass within W cycles: 16 cycles of waiting, four more for a pass on
+its own set to leave the pipeline, and S for the completions and evictions to
+leave a free slot. Completions need a memory or snoop response each and no
+new transaction becomes active while request passes are held back, and an
+eviction needs a WbAck before its core sends the next one to the slice. A
+transaction waits at most R for a free tracker entry, because every entry
+retires within R of its arrival, at most R more for one of the four
+transactions in flight to retire, and makes the walk repeat at most seven
+visits that were in flight when it was refused. Let K be the number of visits
+that find their way locked, each of which waits for the holder to retire.
+DONE is then set within
+
+   V x W + T x (2 x R + 7 x W) + K x (R + W + 8) + R + Tm + 64
+
+cycles of the access phase of the start. A walk by address makes no visits,
+and for it the bound is V + T x 2 x R + R + Tm + 64. A way that a new
+transaction locks again before the repeated visit adds another term of K.
+For example, with Tm = 200 and Tc = 100 (S = 664, R = 26,560, W = 684), a
+set-and-way clean of every set and way of an inclusive cache that finds no
+valid line and no locked way finishes within 16,384 x 684 + 26,560 + 264 =
+11,233,480 cycles.
 
 An operation that is started before the slices have finished their
 initialization begins its walk when they have.
@@ -1142,6 +1200,8 @@ Set-and-way visit of a way locked by a transaction   The visit is repeated until
                                                      the line held at that time is selected.
 Set-and-way flush while a class mask is written      The walk is not changed. A way that a fill takes
                                                      again after its visit keeps the new line.
+Maintenance transaction and core or I/O request for  The maintenance transaction takes the entry, and the
+one free tracker entry                               request waits for the next one.
 Start while an operation runs                        Refused with PSLVERR, the running operation goes on.
 ===================================================  ====================================================
 
