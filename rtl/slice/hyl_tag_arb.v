@@ -8,7 +8,8 @@
 // it would need. A read is commanded from decide (three cycles after
 // arbitration) and a write from the write stage (four cycles after), and each
 // holds its bank for the two cycles after its command. The maintenance
-// walker's scans (pass ID NUM_REQ) come last of all and use no data bank.
+// walker's scans (pass ID NUM_REQ) use no data bank and come last, except that
+// a scan that has waited 16 cycles goes ahead of the request classes.
 module hyl_tag_arb #(
     parameter NUM_REQ = 40,
     parameter SET_W   = `HYL_SET_W
@@ -169,12 +170,20 @@ module hyl_tag_arb #(
     end
   end
 
-  reg  yielded_reg;
-  wire evict_yield = !yielded_reg && (|read_req);
+  // Scan share. Once a scan has waited 16 cycles, requests are held back
+  // until it has its pass, even in cycles in which its own set or tag bank
+  // keeps it out, so that it cannot be overtaken for ever. Completions and
+  // writebacks still go first.
+  localparam [3:0] SCAN_PATIENCE = 4'd15;
+  reg [3:0] scan_wait_reg;
+  wire scan_urgent = scan_want && (scan_wait_reg == SCAN_PATIENCE);
+
+  reg yielded_reg;
+  wire evict_yield = !yielded_reg && (|read_req) && !scan_urgent;
 
   assign class_take[0] = class_any[0];
   assign class_take[1] = class_any[1] && !class_any[0] && !evict_yield;
-  assign class_take[2] = class_any[2] && !class_any[0] && !class_take[1];
+  assign class_take[2] = class_any[2] && !class_any[0] && !class_take[1] && !scan_urgent;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -188,8 +197,19 @@ module hyl_tag_arb #(
 
   assign grant = class_take[0] ? class_grant[0] : class_take[1] ? class_grant[1] :
       class_take[2] ? class_grant[2] : {NUM_REQ{1'b0}};
-  assign scan_grant = scan_eligible && !(|class_any);
-  assign grant_valid = (|class_any) || scan_grant;
+  assign scan_grant = scan_eligible && !class_any[0] && !class_any[1] &&
+      (scan_urgent || !class_any[2]);
+  assign grant_valid = (|class_take) || scan_grant;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      scan_wait_reg <= 4'd0;
+    end else if (scan_grant) begin
+      scan_wait_reg <= 4'd0;
+    end else if (scan_want && !scan_urgent) begin
+      scan_wait_reg <= scan_wait_reg + 1'b1;
+    end
+  end
 
   localparam [`HYL_ID_W-1:0] SCAN_ID = NUM_REQ;
 

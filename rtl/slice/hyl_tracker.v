@@ -271,28 +271,19 @@ module hyl_tracker #(
   wire alloc_late_any = |alloc_late_reg;
 
   // Requests go first, but not past a report that has already waited a cycle.
-  // The walker's transactions take turns with the fabric's requests.
+  // A waiting maintenance transaction holds a reservation: it takes the next
+  // free entry ahead of the fabric, whose ready stays low in that cycle. The
+  // walker keeps at most four entries, so the fabric is never shut out.
   reg [`HYL_NUM_CORES-1:0] alloc_aged_reg;
-  reg maint_turn_reg;
   wire alloc_aged = |(alloc_late_reg & alloc_aged_reg);
   wire alloc_open = init_done && free_any && !alloc_aged;
-  assign s_req_ready   = alloc_open && !(s_maint_valid && maint_turn_reg);
-  assign s_maint_ready = alloc_open && (maint_turn_reg || !s_req_valid);
+  assign s_req_ready   = alloc_open && !s_maint_valid;
+  assign s_maint_ready = alloc_open;
   wire req_alloc = s_req_valid && s_req_ready;
   wire maint_alloc = s_maint_valid && s_maint_ready;
   wire entry_alloc = req_alloc || maint_alloc;
   wire late_report = alloc_late_any && !entry_alloc;
   wire slot_report_now = ursp_alloc && !entry_alloc && !alloc_late_any;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      maint_turn_reg <= 1'b0;
-    end else if (maint_alloc) begin
-      maint_turn_reg <= 1'b0;
-    end else if (req_alloc && s_maint_valid) begin
-      maint_turn_reg <= 1'b1;
-    end
-  end
 
   // Fields of the new entry
   wire [`HYL_LINE_W-1:0] new_line = maint_alloc ? s_maint_line : req_body[`HYL_REQ_LINE];

@@ -16,6 +16,8 @@ module tb_tracker;
   parameter int ECCERR = 1;
   parameter int MEM_STALL = 4;
   parameter int WATCHDOG = 400000;
+  parameter int MAINT = 1;
+  parameter int MAINT_LIMIT = 100000;
   localparam int SLICE_ID = 0;
 
   localparam logic [1:0] GRANT_F = `HYL_GRANT_F;
@@ -96,6 +98,17 @@ module tb_tracker;
   logic [12:0] ecc_err_row;
   logic mem_wr_err;
 
+  // Maintenance operands, stable while an operation runs
+  logic maint_start = 1'b0;
+  logic maint_flush = 1'b0;
+  logic maint_range = 1'b0;
+  logic [SET_W-1:0] maint_first_set = '0;
+  logic [SET_W-1:0] maint_last_set = '0;
+  logic [`HYL_WAYS-1:0] maint_llc_ways = '0;
+  logic [`HYL_LINE_W-1:0] maint_first_line = '0;
+  logic [`HYL_LINE_W-1:0] maint_last_line = '0;
+  logic maint_done;
+
   // Class masks of one, two and four ways, rewritten now and then
   logic [`HYL_COS_MASKS_W-1:0] cos_masks = (MASKS != 0) ?
       {16'hffff, 16'h00f0, 16'h0006, 16'h0001} : {4{16'hffff}};
@@ -167,16 +180,16 @@ module tb_tracker;
       .cfg_io_mask      (16'h0003),
       .cfg_repl_mode    (2'd2),
       .cfg_mask_update  (mask_update),
-      .maint_start      (1'b0),
-      .maint_flush      (1'b0),
-      .maint_range      (1'b0),
-      .maint_first_set  ('0),
-      .maint_last_set   ('0),
-      .maint_llc_ways   ('0),
+      .maint_start      (maint_start),
+      .maint_flush      (maint_flush),
+      .maint_range      (maint_range),
+      .maint_first_set  (maint_first_set),
+      .maint_last_set   (maint_last_set),
+      .maint_llc_ways   (maint_llc_ways),
       .maint_filter_ways('0),
-      .maint_first_line ('0),
-      .maint_last_line  ('0),
-      .maint_done       (),
+      .maint_first_line (maint_first_line),
+      .maint_last_line  (maint_last_line),
+      .maint_done       (maint_done),
       .evt              (evt),
       .ecc_err_valid    (ecc_err_valid),
       .ecc_err_bank     (ecc_err_bank),
@@ -512,6 +525,7 @@ module tb_tracker;
         if (!dut.alloc_valid || dut.alloc_entry[5]) fail("request taken without its allocation");
         else arrival[dut.alloc_entry[4:0]] = cycle;
       end
+      if (dut.u_tracker.maint_alloc) arrival[dut.alloc_entry[4:0]] = cycle;
     end
   end
 
@@ -589,6 +603,103 @@ module tb_tracker;
     end
   end
 
+  // Scan share: a scan that has waited 16 cycles lets no request pass by, and
+  // a waiting maintenance transaction holds the next free entry. Eight cores
+  // with one request each do not fill the tracker here, so the full case is
+  // only counted.
+  int urgent_cycles = 0;
+  int scan_grants = 0;
+  int reservation_cycles = 0;
+  int reservation_takes = 0;
+  int scan_wait = 0;
+  int scan_wait_max = 0;
+
+  always @(posedge clk) begin
+    if (!rst) begin
+      if (dut.u_tag_pipe.u_arb.scan_urgent) begin
+        urgent_cycles++;
+        if (dut.u_tag_pipe.u_arb.class_take[2])
+          fail("a request pass went ahead of a scan that had waited 16 cycles");
+      end
+      if (dut.u_tag_pipe.u_arb.scan_grant) scan_grants++;
+      // After 16 cycles of waiting the scan is urgent, and an urgent scan
+      // that is eligible takes any cycle that no completion or writeback takes
+      if (dut.u_tag_pipe.u_arb.scan_grant || !dut.u_tag_pipe.u_arb.scan_want) begin
+        scan_wait = 0;
+      end else begin
+        scan_wait++;
+        if (scan_wait > scan_wait_max) scan_wait_max = scan_wait;
+        if ((scan_wait > 16) && !dut.u_tag_pipe.u_arb.scan_urgent)
+          fail($sformatf("scan waited %0d cycles and is not urgent", scan_wait));
+      end
+      if (dut.u_tag_pipe.u_arb.scan_urgent && dut.u_tag_pipe.u_arb.scan_eligible &&
+          !dut.u_tag_pipe.u_arb.class_any[0] && !dut.u_tag_pipe.u_arb.class_any[1] &&
+          !dut.u_tag_pipe.u_arb.scan_grant)
+        fail("an urgent scan was passed over in a free cycle");
+      if (dut.u_tracker.s_maint_valid) begin
+        if (s_req_ready) fail("request taken while a maintenance transaction waits");
+        if (!dut.u_tracker.free_any) reservation_cycles++;
+      end
+      if (dut.u_tracker.maint_alloc && $past(
+              dut.u_tracker.s_maint_valid && !dut.u_tracker.free_any
+          ))
+        reservation_takes++;
+    end
+  end
+
+  // Maintenance operations during the traffic: set and way, ranges by address
+  // around the lines in use, a range by sets, and a range at the top of the
+  // address space
+  int maint_ops = 0;
+  int maint_kinds[4];
+  bit traffic_done = 0;
+
+  task automatic maint_run(int kind, bit flush);
+    automatic int waited = 0;
+    automatic logic [`HYL_LINE_W-1:0] centre = lines[$urandom_range(0, NLINES-1)];
+    maint_flush <= flush;
+    maint_range <= kind != 0;
+    maint_first_set <= '0;
+    maint_last_set <= '1;
+    maint_llc_ways <= '1;
+    case (kind)
+      1: begin
+        maint_first_line <= centre - 42'($urandom_range(0, 40));
+        maint_last_line  <= centre + 42'($urandom_range(0, 40));
+      end
+      2: begin
+        maint_first_line <= centre - 42'(1 << SET_W) * 42'(`HYL_WAYS);
+        maint_last_line  <= centre + 42'($urandom_range(0, 100));
+      end
+      3: begin
+        maint_first_line <= '1 - 42'($urandom_range(0, 60));
+        maint_last_line  <= '1;
+      end
+      default: begin
+        maint_first_line <= '0;
+        maint_last_line  <= '0;
+      end
+    endcase
+    @(posedge clk);
+    maint_start <= 1'b1;
+    @(posedge clk);
+    maint_start <= 1'b0;
+    while (!maint_done) begin
+      @(posedge clk);
+      waited++;
+      if (waited > MAINT_LIMIT) $fatal(1, "maintenance kind %0d did not finish", kind);
+    end
+    maint_ops++;
+    maint_kinds[kind]++;
+  endtask
+
+  task automatic maint_thread();
+    while (!traffic_done) begin
+      repeat ($urandom_range(50, 400)) @(posedge clk);
+      maint_run($urandom_range(0, 3), $urandom_range(0, 1));
+    end
+  endtask
+
   initial begin
     automatic int count = 0;
     while (count < NLINES) begin
@@ -619,6 +730,12 @@ module tb_tracker;
       join_none
     end
 
+    if (MAINT != 0) begin
+      fork
+        maint_thread();
+      join_none
+    end
+
     fork
       wait (threads_done == 8);
       begin
@@ -631,9 +748,34 @@ module tb_tracker;
       end
     join_any
 
+    traffic_done = 1;
     repeat (200) @(posedge clk);
     for (int core = 0; core < 8; core++) begin
       if (busy[core] || evict_busy[core]) fail($sformatf("core %0d never finished", core));
+    end
+
+    // A last flush of everything leaves memory with the newest data and every
+    // L2 empty
+    if (MAINT != 0) begin
+      wait (!maint_start && !dut.u_maint_walker.state_reg);
+      maint_run(0, 1'b1);
+      repeat (20) @(posedge clk);
+      foreach (lines[k]) begin
+        if (!poisoned.exists(lines[k]) && (mem_get(lines[k]) !== golden[lines[k]]))
+          fail($sformatf("line %h: memory after the flush differs from the newest data", lines[k]));
+        for (int core = 0; core < 8; core++) begin
+          if (state_of(core, lines[k]) != I)
+            fail($sformatf("line %h: core %0d holds it after the flush", lines[k], core));
+        end
+      end
+      $display("%0d maintenance operations (set-way %0d, by address %0d, by sets %0d, top %0d)",
+               maint_ops, maint_kinds[0], maint_kinds[1], maint_kinds[2], maint_kinds[3]);
+      $display("scan grants %0d, urgent cycles %0d, longest scan wait %0d", scan_grants,
+               urgent_cycles, scan_wait_max);
+      $display("reservation cycles %0d, entries taken on a reservation %0d", reservation_cycles,
+               reservation_takes);
+      if (maint_kinds[1] == 0 || maint_kinds[3] == 0) fail("no range walked by address");
+      if (urgent_cycles == 0) fail("no scan ever waited 16 cycles");
     end
     $display("%0d grants, shortest request-to-beat %0d cycles", grants, min_latency);
     $display("parks: set %0d, writeback buffer %0d, snoop queue %0d; %0d retries", parks[0],
