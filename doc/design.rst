@@ -445,7 +445,13 @@ operands in its own registers, which cannot be written while the operation
 runs. Each walker walks its own slice and pulses ``maint_done`` once, and the
 register block sets DONE when it has collected all eight pulses.
 
-The walker steps a cursor over (array, way, set). In the non-inclusive build
+A walker runs one of two forms. A set-and-way operation, and a range of at
+least as many lines as the slice has LLC places (``2**SET_W`` sets times 16
+ways), are walked by sets, and a smaller range is walked by address. The
+walker picks the form at the start from ``maint_last_line -
+maint_first_line`` and keeps it in ``address_reg``.
+
+Walk by sets. The walker steps a cursor over (array, way, set). In the non-inclusive build
 it takes the filter ways first, then the LLC ways, and for each way it runs
 through all walked sets. Consecutive visits therefore land in consecutive
 sets, which are in different banks, and once more than four sets are walked
@@ -462,16 +468,35 @@ and offered to the tracker. A result that cannot be used moves the cursor back
 to its own visit and drops every result still in flight behind it, which the
 walker counts in ``discard_reg``. That happens for two reasons:
 
-- The way is locked. The walker also pauses for 16 cycles, so that a way
+- The way is locked. The walker also pauses for seven cycles, so that a way
   held for a long time (a miss waiting for memory) does not fill the pipeline
   with scans.
 - The request register is busy or four transactions are in flight. The
   cursor then waits until a transaction retires.
 
+While the request register holds a transaction that the tracker has not
+taken, the walker starts no scan. Only the scans already in flight (at most
+seven) can then be rolled back, once for each such wait, which keeps the
+walk bound finite when the tracker is full.
+
 This keeps the walker free of any store of pending lines. Every visit is
 completed exactly once and in cursor order, so the walk needs no record of
 what it has seen. The rescans cost only pipeline cycles that nothing else
 wanted.
+
+Walk by address. The request register itself is the cursor. The start loads
+it with ``maint_first_line``, and each step adds one, with the valid bit set
+only when the slice hash (``HYL_SLICE_OF``) of the new line is this slice. A
+step is taken in a cycle in which the register is empty or the tracker takes
+its line, and in which fewer than four transactions would then be in flight,
+so lines of other slices go by at one per cycle. The step from the last line
+sets ``cursor_end_reg`` instead of adding, so a range that ends at the top of
+the address space never wraps. No scan is made. The transaction's own first
+pass looks the line up in the LLC and the filter, and a line that no cache
+holds commits with nothing to do. The subtraction that picks the form is 42
+bits wide, but it reads only the register block's operand registers, which
+do not change while the walker is busy, and its result goes only into
+``address_reg`` at the start.
 
 A walker is done when its cursor has passed the last visit, no scan is in
 flight, the request register is empty and all of its transactions have
@@ -515,9 +540,16 @@ s_fence_done       in      1           One-cycle pulse, the fence has drained
 =================  ======  ==========  ============================================
 
 Scan pass. The walker is a requester of its own on ``hyl_tag_arb`` with pass
-ID 40 and pass kind ``SCAN`` (3'd6). It is granted only in a cycle in which
-no tracker entry or writeback slot is eligible, it obeys the same-set and
-tag-bank rules, and it reserves no data bank. A scan carries its way and its
+ID 40 and pass kind ``SCAN`` (3'd6). It is granted in a cycle in which no
+tracker entry or writeback slot is eligible, it obeys the same-set and
+tag-bank rules, and it reserves no data bank. The arbiter counts the cycles a
+scan has waited in ``scan_wait_reg``. After 16 of them the scan is urgent:
+request passes (classes 2 and 3) are held back until the scan is granted,
+even in a cycle in which its own set or bank keeps it out, and a writeback
+pass no longer yields to a read. Completions and writebacks (classes 0 and 1)
+still go first, so their reserved share is untouched. Holding the requests
+back is what bounds the wait, because no new transaction becomes active and
+the completions of those in flight run out. A scan carries its way and its
 array in the line register above the set bits, so no stage register is
 added for them. The tracker never sees a scan. ``s1_valid`` and ``w_valid``
 stay low for it, and the decide stage drives no data read, replacement
@@ -532,10 +564,10 @@ four cycles after its grant and in grant order.
 
 Tracker. The walker's request enters the lowest free entry like a fabric
 request, with agent 9 (``HYL_MAINT_AGENT``), request opcode 3'd3 for a
-clean or 3'd7 for a flush, txid 0 and class 0. When both the fabric and the
-walker have a request, ``maint_turn_reg`` gives the entry to each in turn,
-and ``s_req_ready`` is low in a cycle in which the walker's request is
-taken. The entry joins its line's list on arrival, so a core request and a
+clean or 3'd7 for a flush, txid 0 and class 0. The walker's request is a
+reservation. It takes the next free entry ahead of the fabric, and
+``s_req_ready`` is low in every cycle in which the walker offers one. The
+walker never has more than four entries, so the fabric keeps at least 28. The entry joins its line's list on arrival, so a core request and a
 maintenance transaction on one line are served in arrival order. A
 maintenance entry asks for no data bank on its first pass, because it never
 reads the LLC into its own slot.

@@ -2,6 +2,7 @@
 `include "hyl_defs.vh"
 
 module hyl_maint_walker_chk #(
+    parameter SLICE_ID = 0,
     parameter SET_W = `HYL_SET_W,
     parameter MAX_TXNS = 4,
     parameter MAX_SCANS = 8
@@ -30,6 +31,7 @@ module hyl_maint_walker_chk #(
     input logic                   m_fence_start,
     input logic                   s_fence_done,
     input logic [            1:0] state_reg,
+    input logic                   address_reg,
     input logic [            7:0] scans_reg,
     input logic [            7:0] txns_reg
 );
@@ -118,6 +120,23 @@ module hyl_maint_walker_chk #(
   assert property (@(posedge clk) disable iff (rst) s_maint_retire |-> txns_reg != 0)
   else $error("hyl_maint_walker: retirement without a transaction in flight");
 
+  // Reservation: a transaction that waits for the tracker stops the visits
+  a_no_visit_while_waiting :
+  assert property (@(posedge clk) disable iff (rst) m_maint_valid |-> !m_scan_valid)
+  else $error("hyl_maint_walker: visit requested while a transaction waits");
+
+  // Walk by address: no visits, and only lines of this slice
+  a_address_no_scan :
+  assert property (@(posedge clk) disable iff (rst) address_reg && state_reg != STATE_IDLE |->
+      !m_scan_valid)
+  else $error("hyl_maint_walker: scan pass in a walk by address");
+
+  a_address_own_line :
+  assert property (@(posedge clk) disable iff (rst) m_maint_valid && address_reg |->
+  `HYL_SLICE_OF(m_maint_line)
+  == SLICE_ID[`HYL_SLICE_W-1:0])
+  else $error("hyl_maint_walker: line %h of another slice", m_maint_line);
+
   a_line_in_range :
   assert property (@(posedge clk) disable iff (rst) m_maint_valid && maint_range |->
       m_maint_line >= maint_first_line && m_maint_line <= maint_last_line)
@@ -126,6 +145,7 @@ module hyl_maint_walker_chk #(
 endmodule
 
 bind hyl_maint_walker hyl_maint_walker_chk #(
+    .SLICE_ID (SLICE_ID),
     .SET_W    (SET_W),
     .MAX_TXNS (MAX_TXNS),
     .MAX_SCANS(MAX_SCANS)
@@ -154,6 +174,7 @@ bind hyl_maint_walker hyl_maint_walker_chk #(
     .m_fence_start    (m_fence_start),
     .s_fence_done     (s_fence_done),
     .state_reg        (state_reg),
+    .address_reg      (address_reg),
     .scans_reg        (8'(scans_reg)),
     .txns_reg         (8'(txns_reg))
 );

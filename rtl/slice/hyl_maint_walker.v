@@ -1,22 +1,22 @@
 `include "hyl_defs.vh"
 
-// Maintenance walker of one slice. A cursor steps over the walked ways and
-// sets, filter ways before LLC ways and every set of one way before the next
-// way, and each visit is one read-only scan pass through the tag pipeline. A
-// valid line that the operation selects goes to the tracker as a clean or
-// flush transaction, with at most MAX_TXNS in flight. A result that cannot be
-// used (a locked way, or no room for its transaction) moves the cursor back to
-// its own visit and drops the results behind it, so every visit completes once
-// and in order. Once the walk is over and its transactions have retired, the
-// memory handler's fence waits out the writes issued so far, and then the
-// walker pulses done.
+// Maintenance walker of one slice. A walk by sets steps a cursor over the
+// walked ways and sets, each visit a read-only scan pass, and hands every
+// selected line to the tracker, with at most MAX_TXNS in flight. A result
+// that cannot be used moves the cursor back to its own visit and drops the
+// results behind it, so every visit completes once and in order. A range
+// smaller than the slice is walked by address instead, with the request
+// register stepping from the first line to the last and offering every line of
+// this slice. The walker pulses done once its transactions have retired and
+// the memory handler's fence has drained the writes issued so far.
 module hyl_maint_walker #(
+    parameter SLICE_ID = 0,
     parameter INCLUSIVE = 1,
     parameter SET_W = `HYL_SET_W,
     parameter FILTER_WAYS = 12,
     parameter MAX_TXNS = 4,
-    parameter MAX_SCANS = 8,
-    parameter BACKOFF = 16
+    parameter MAX_SCANS = 7,
+    parameter BACKOFF = 7
 ) (
     input wire clk,
     input wire rst,
@@ -74,6 +74,8 @@ module hyl_maint_walker #(
   localparam [SCAN_COUNT_W-1:0] SCAN_LIMIT = MAX_SCANS;
   localparam [TXN_COUNT_W:0] TXN_LIMIT = MAX_TXNS;
   localparam [BACKOFF_W-1:0] BACKOFF_START = BACKOFF;
+  localparam [`HYL_SLICE_W-1:0] MY_SLICE = SLICE_ID;
+  localparam PLACES_W = SET_W + WAY_W;
 
   // Lowest way of a mask at or above a given way, with a found flag on top
   function [WAY_W:0] first_way_from;
@@ -103,6 +105,23 @@ module hyl_maint_walker #(
   reg [`HYL_LINE_W-1:0] request_line_reg;
   reg fence_start_reg;
   reg done_reg;
+  reg address_reg;
+
+  // Walk form: a range of fewer lines than the slice's LLC places goes by
+  // address. The operands cannot change while the walk runs, because the
+  // register block refuses writes to them while it is busy.
+  wire [`HYL_LINE_W-1:0] range_span = maint_last_line - maint_first_line;
+  wire range_small = (range_span[`HYL_LINE_W-1:PLACES_W] == {(`HYL_LINE_W - PLACES_W) {1'b0}}) &&
+      !(&range_span[PLACES_W-1:0]);
+  wire start_address = maint_range && range_small;
+
+  // Address steps. The request register holds the current line and its valid
+  // bit says whether the line is ours. The last line ends the walk before any
+  // increment, so a range at the top of the address space does not wrap.
+  wire [`HYL_LINE_W-1:0] step_line = request_line_reg + 1'b1;
+  wire first_ours = `HYL_SLICE_OF(maint_first_line) == MY_SLICE;
+  wire step_ours = `HYL_SLICE_OF(step_line) == MY_SLICE;
+  wire at_last = request_line_reg == maint_last_line;
 
   // Walked ways and sets
   wire [WAYS-1:0] llc_ways = maint_range ? {WAYS{1'b1}} : maint_llc_ways;
@@ -162,6 +181,9 @@ module hyl_maint_walker #(
   wire [SCAN_COUNT_W-1:0] scans_next = scans_reg + {{(SCAN_COUNT_W - 1) {1'b0}}, scan_grant} -
       {{(SCAN_COUNT_W - 1) {1'b0}}, s_scan_rsp_valid};
 
+  wire address_step = (state_reg == STATE_WALK) && address_reg && !cursor_end_reg &&
+      request_free && txn_room;
+
   wire walk_over = (state_reg == STATE_WALK) && cursor_end_reg &&
       (scans_reg == {SCAN_COUNT_W{1'b0}}) && !request_valid_reg &&
       (txns_reg == {TXN_COUNT_W{1'b0}});
@@ -180,6 +202,7 @@ module hyl_maint_walker #(
       request_valid_reg <= 1'b0;
       fence_start_reg   <= 1'b0;
       done_reg          <= 1'b0;
+      address_reg       <= 1'b0;
     end else begin
       fence_start_reg <= 1'b0;
       done_reg        <= 1'b0;
@@ -210,11 +233,13 @@ module hyl_maint_walker #(
 
       // Cursor
       if (maint_start && (state_reg == STATE_IDLE)) begin
+        address_reg       <= start_address;
         cursor_filter_reg <= first_filter[WAY_W];
-        cursor_way_reg    <= first_filter[WAY_W] ? first_filter[WAY_W-1:0] :
-            first_llc[WAY_W-1:0];
+        cursor_way_reg    <= first_filter[WAY_W] ? first_filter[WAY_W-1:0] : first_llc[WAY_W-1:0];
         cursor_set_reg    <= first_set;
-        cursor_end_reg    <= !first_filter[WAY_W] && !first_llc[WAY_W];
+        cursor_end_reg    <= !start_address && !first_filter[WAY_W] && !first_llc[WAY_W];
+      end else if (address_step && at_last) begin
+        cursor_end_reg <= 1'b1;
       end else if (rollback) begin
         cursor_filter_reg <= s_scan_rsp_filter;
         cursor_way_reg    <= s_scan_rsp_way;
@@ -243,7 +268,11 @@ module hyl_maint_walker #(
       end
 
       // Transactions
-      if (issue) begin
+      if (maint_start && (state_reg == STATE_IDLE)) begin
+        request_valid_reg <= start_address && first_ours;
+      end else if (address_step) begin
+        request_valid_reg <= !at_last && step_ours;
+      end else if (issue) begin
         request_valid_reg <= 1'b1;
       end else if (request_taken) begin
         request_valid_reg <= 1'b0;
@@ -254,13 +283,19 @@ module hyl_maint_walker #(
   end
 
   always @(posedge clk) begin
-    if (issue) begin
+    if (maint_start && (state_reg == STATE_IDLE)) begin
+      request_line_reg <= maint_first_line;
+    end else if (address_step && !at_last) begin
+      request_line_reg <= step_line;
+    end else if (issue) begin
       request_line_reg <= s_scan_rsp_line;
     end
   end
 
-  assign m_scan_valid = (state_reg == STATE_WALK) && init_done && !cursor_end_reg &&
-      (scans_reg < SCAN_LIMIT) && (backoff_reg == {BACKOFF_W{1'b0}}) && txn_room;
+  // No visit starts while a transaction waits for its tracker entry
+  assign m_scan_valid = (state_reg == STATE_WALK) && !address_reg && init_done &&
+      !cursor_end_reg && (scans_reg < SCAN_LIMIT) && (backoff_reg == {BACKOFF_W{1'b0}}) &&
+      txn_room && !request_valid_reg;
   assign m_scan_set = cursor_set_reg;
   assign m_scan_way = cursor_way_reg;
   assign m_scan_filter = cursor_filter_reg;

@@ -985,6 +985,7 @@ module hyl_slice #(
   );
 
   hyl_maint_walker #(
+      .SLICE_ID   (SLICE_ID),
       .INCLUSIVE  (INCLUSIVE),
       .SET_W      (SET_W),
       .FILTER_WAYS(FILTER_WAYS)

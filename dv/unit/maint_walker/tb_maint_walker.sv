@@ -16,6 +16,7 @@ module tb_maint_walker;
   maint_walker_env #(
       .INCLUSIVE(1),
       .SET_W    (5),
+      .SLICE_ID (3),
       .NAME     ("inclusive")
   ) u_inc (
       .clk     (clk),
@@ -27,6 +28,7 @@ module tb_maint_walker;
   maint_walker_env #(
       .INCLUSIVE(0),
       .SET_W    (4),
+      .SLICE_ID (6),
       .NAME     ("non-inclusive")
   ) u_noninc (
       .clk     (clk),
@@ -53,6 +55,7 @@ endmodule
 module maint_walker_env #(
     parameter INCLUSIVE = 1,
     parameter SET_W = 5,
+    parameter SLICE_ID = 0,
     parameter string NAME = "walker"
 ) (
     input  logic clk,
@@ -68,7 +71,10 @@ module maint_walker_env #(
   localparam int ARRAY_WAYS = LLC_WAYS + FILTER_WAYS;
   localparam int POSITIONS = SETS * ARRAY_WAYS;
   localparam int MAX_TXNS = 4;
-  localparam int MAX_SCANS = 8;
+  localparam int MAX_SCANS = 7;
+  // Ranges of fewer lines than this go by address
+  localparam longint PLACES = longint'(SETS) * LLC_WAYS;
+  localparam logic [`HYL_LINE_W-1:0] LINE_TOP = '1;
   localparam int OPS = 40;
   localparam int RESET_OP = 7;
   localparam int OP_CYCLE_LIMIT = 200000;
@@ -111,6 +117,7 @@ module maint_walker_env #(
   assign rst = rst_in || rst_local;
 
   hyl_maint_walker #(
+      .SLICE_ID   (SLICE_ID),
       .INCLUSIVE  (INCLUSIVE),
       .SET_W      (SET_W),
       .FILTER_WAYS(FILTER_WAYS),
@@ -157,6 +164,9 @@ module maint_walker_env #(
   longint locked_until[POSITIONS];
 
   // Per operation bookkeeping
+  bit by_address;
+  logic [`HYL_LINE_W-1:0] address_order[$];
+  int address_index;
   int walk_order[$];
   int visit_index;
   bit expect_line[logic [`HYL_LINE_W-1:0]];
@@ -217,6 +227,21 @@ module maint_walker_env #(
     walk_order.delete();
     expect_line.delete();
     issued_line.delete();
+    address_order.delete();
+    address_index = 0;
+    by_address = maint_range && (maint_last_line - maint_first_line < PLACES - 1);
+    if (by_address) begin
+      // Every line of the range that hashes to this slice, in address order
+      for (logic [`HYL_LINE_W-1:0] l = maint_first_line;; l++) begin
+        if (`HYL_SLICE_OF(l) == SLICE_ID) begin
+          address_order.push_back(l);
+          expect_line[l] = 1'b1;
+        end
+        if (l == maint_last_line) break;
+      end
+      visit_index = 0;
+      return;
+    end
     for (int w = 0; w < FILTER_WAYS; w++) begin
       if (INCLUSIVE == 0 && (maint_range || maint_filter_ways[w])) begin
         for (int s = first_set; s <= last_set; s++) walk_order.push_back(position_of(1, w, s));
@@ -255,6 +280,7 @@ module maint_walker_env #(
         last_due <= due;
         if (scans.size() > MAX_SCANS) error("more scans in flight than the walker allows");
         if (m_scan_filter && INCLUSIVE != 0) error("filter scan in the inclusive build");
+        if (by_address && op_running) error("scan pass in a walk by address");
       end
       if (scans.size() > 0 && scans[0].due <= cycle) begin
         automatic int p = scans[0].position;
@@ -270,6 +296,13 @@ module maint_walker_env #(
       end
     end
     m_scan_ready <= ($urandom % 100) < scan_ready_pct;
+  end
+
+  // Reservation: no visit starts while a transaction waits for the tracker
+  int reservation_waits;
+  always @(posedge clk) begin
+    if (!rst && m_maint_valid && !m_maint_ready) reservation_waits++;
+    if (!rst && m_maint_valid && m_scan_valid) error("visit requested while a transaction waits");
   end
 
   // Completed visits must follow the walk order, each on an unlocked way
@@ -305,6 +338,11 @@ module maint_walker_env #(
         if (issued_line.exists(m_maint_line))
           error($sformatf("line %h issued twice", m_maint_line));
         issued_line[m_maint_line] = 1;
+        if (by_address) begin
+          if (address_index >= address_order.size() || address_order[address_index] != m_maint_line)
+            error($sformatf("address walk issued line %h out of order", m_maint_line));
+          address_index++;
+        end
         if (fence_seen) error("transaction after the fence started");
         retire_due.push_back(cycle + percent(1, retire_max));
         count++;
@@ -360,18 +398,31 @@ module maint_walker_env #(
     longint start_cycle;
     bit reset_now = (number == RESET_OP);
     maint_flush <= $urandom % 2;
-    maint_range <= $urandom % 3 == 0;
+    maint_range <= ($urandom % 3 == 0) || (number % 10 inside {1, 3, 6, 8});
     @(posedge clk);
     if (maint_range) begin
       int a = int'($urandom % (POSITIONS * 4));
       int b = int'($urandom % (POSITIONS * 4));
+      logic [`HYL_LINE_W-1:0] base = LINE_BASE;
       if (number % 5 == 0) begin
         a = 0;
         b = POSITIONS * 4;
       end
       if (a > b) {a, b} = {b, a};
-      maint_first_line <= LINE_BASE + 42'(a);
-      maint_last_line  <= LINE_BASE + 42'(b);
+      // Small ranges, the two sides of the threshold, and the top of the space
+      case (number % 10)
+        1: b = a + int'($urandom % 64);
+        3: b = a + int'(PLACES) - 2;
+        6: b = a + int'(PLACES) - 1;
+        8: begin
+          base = LINE_TOP - 42'(POSITIONS * 4);
+          b = POSITIONS * 4;
+          a = b - int'($urandom % 200);
+        end
+        default: ;
+      endcase
+      maint_first_line <= base + 42'(a);
+      maint_last_line  <= base + 42'(b);
       maint_first_set  <= SET_W'($urandom);
       maint_last_set   <= SET_W'($urandom);
       maint_llc_ways   <= LLC_WAYS'($urandom);
@@ -432,18 +483,30 @@ module maint_walker_env #(
     if (visit_index != walk_order.size())
       error($sformatf("op %0d visited %0d of %0d positions", number, visit_index, walk_order.size()
             ));
+    if (by_address) begin
+      address_ops++;
+      if (maint_last_line == LINE_TOP) top_ops++;
+      if (address_index != address_order.size())
+        error(
+            $sformatf(
+            "op %0d issued %0d of %0d lines by address", number, address_index, address_order.size()
+            ));
+    end
     foreach (expect_line[l]) begin
       if (!issued_line.exists(l)) error($sformatf("op %0d never issued line %h", number, l));
     end
     $display(
         "%s op %0d: %s %s, %0d visits, %0d lines, %0d rollbacks (%0d locked), %0d in flight at most, %0d cycles",
-        NAME, number, maint_flush ? "flush" : "clean", maint_range ? "range" : "set-way",
+        NAME, number, maint_flush ? "flush" : "clean",
+        by_address ? "range by address" : maint_range ? "range by sets" : "set-way",
         walk_order.size(), expect_line.size(), rollbacks, locked_waits, in_flight_max,
         cycle - start_cycle);
   endtask
 
   int total_locked;
   int total_full_flight;
+  int address_ops;
+  int top_ops;
 
   initial begin
     errors = 0;
@@ -465,6 +528,9 @@ module maint_walker_env #(
     retire_max = 10;
     total_locked = 0;
     total_full_flight = 0;
+    address_ops = 0;
+    top_ops = 0;
+    reservation_waits = 0;
     wait (!rst_in);
     repeat (3) @(posedge clk);
 
@@ -484,6 +550,9 @@ module maint_walker_env #(
     end
     if (total_locked == 0) error("no locked way was ever waited for");
     if (total_full_flight == 0) error("the transaction limit was never reached");
+    if (address_ops == 0) error("no range was walked by address");
+    if (top_ops == 0) error("no range reached the top of the address space");
+    if (reservation_waits == 0) error("no transaction ever waited for the tracker");
     finished = 1'b1;
   end
 
