@@ -448,8 +448,14 @@ register block sets DONE when it has collected all eight pulses.
 A walker runs one of two forms. A set-and-way operation, and a range of at
 least as many lines as the slice has LLC places (``2**SET_W`` sets times 16
 ways), are walked by sets, and a smaller range is walked by address. The
-walker picks the form at the start from ``maint_last_line -
-maint_first_line`` and keeps it in ``address_reg``.
+walker keeps the form in ``address_reg``. A 42-bit subtraction does not fit
+in a cycle, so a range start takes one extra cycle (``STATE_FORM``). The
+start subtracts the low ``SET_W + 4`` bits of the two ends into the cursor,
+which a range does not use yet, with the borrow in ``cursor_filter_reg``. In
+``STATE_FORM`` the range is small when its high bits are equal (no borrow)
+or differ by one (borrow), and the low difference is not all ones. The
+cursor is then loaded for the walk by sets, or left alone for the walk by
+address.
 
 Walk by sets. The walker steps a cursor over (array, way, set). In the non-inclusive build
 it takes the filter ways first, then the LLC ways, and for each way it runs
@@ -481,8 +487,8 @@ walk bound finite when the tracker is full.
 
 This keeps the walker free of any store of pending lines. Every visit is
 completed exactly once and in cursor order, so the walk needs no record of
-what it has seen. The rescans cost only pipeline cycles that nothing else
-wanted.
+what it has seen. The rescans cost pipeline cycles that, apart from the scan
+share, nothing else wanted.
 
 Walk by address. The request register itself is the cursor. The start loads
 it with ``maint_first_line``, and each step adds one, with the valid bit set
@@ -493,10 +499,7 @@ so lines of other slices go by at one per cycle. The step from the last line
 sets ``cursor_end_reg`` instead of adding, so a range that ends at the top of
 the address space never wraps. No scan is made. The transaction's own first
 pass looks the line up in the LLC and the filter, and a line that no cache
-holds commits with nothing to do. The subtraction that picks the form is 42
-bits wide, but it reads only the register block's operand registers, which
-do not change while the walker is busy, and its result goes only into
-``address_reg`` at the start.
+holds commits with nothing to do.
 
 A walker is done when its cursor has passed the last visit, no scan is in
 flight, the request register is empty and all of its transactions have
@@ -635,22 +638,27 @@ Slice and top. ``hyl_slice`` takes the ``maint_*`` broadcast as inputs, like
 the ``cfg_*`` signals, and drives ``maint_done``, which the top connects to
 ``u_apb_regs``. The walker's checker is in the testbench file list.
 
-Synthesis of the walker on its own (``make synth-inc`` and
-``make synth-noninc`` with ``TOP=hyl_maint_walker``, its own file list and
-``syn/hyl_slice.sdc``) reported 79 flops in both builds (cursor, counters and
-the request register) and no negative slack against the 2.5 ns clock. The
+Synthesis of the walker on its own (``make synth-run-inc`` and
+``make synth-run-noninc`` with ``TOP=hyl_maint_walker``, a file list of the
+walker alone and ``syn/hyl_slice.sdc``) reported 76 flops in both builds
+(cursor, counters, the form bit and the request register) and a worst slack
+of +507 ps inclusive and +389 ps non-inclusive against the 2.5 ns clock. The
 other flops that maintenance adds to a slice were counted from the RTL and
-not synthesized.
+not synthesized. The scan share and the walk by address came with no net
+flops a slice: the scan wait counter (4) and the form bit (1) are paid for by
+narrower scan counters (7 scans in flight instead of 8, 2 flops), a shorter
+pause after a locked way (7 cycles instead of 16, 2 flops) and the removal of
+``maint_turn_reg`` (1).
 
 ====================  =====  ==============================================
 Unit                  Flops  Registers
 ====================  =====  ==============================================
-``hyl_maint_walker``  79     Synthesized figure
+``hyl_maint_walker``  76     Synthesized figure
 ``hyl_mem_handler``   33     Fence marks (8 buffer entries, 24 pending
                              writes) and ``fence_active_reg``
-``hyl_tag_pipe``      12     Scan result (valid, hit, lock, way, array),
-                             ``w_maint_reg`` and ``w_wb_index_reg``
-``hyl_tracker``       1      ``maint_turn_reg``
+``hyl_tag_pipe``      16     Scan result (valid, hit, lock, way, array),
+                             ``w_maint_reg``, ``w_wb_index_reg`` and the
+                             arbiter's ``scan_wait_reg``
 ``hyl_filter_pipe``   1      Filter scan's lock bit (non-inclusive build)
 Total                 125    126 in the non-inclusive build
 ====================  =====  ==============================================

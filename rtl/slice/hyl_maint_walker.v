@@ -69,6 +69,7 @@ module hyl_maint_walker #(
   localparam [1:0] STATE_IDLE = 2'd0;
   localparam [1:0] STATE_WALK = 2'd1;
   localparam [1:0] STATE_FENCE = 2'd2;
+  localparam [1:0] STATE_FORM = 2'd3;
 
   localparam [WAYS-1:0] FILTER_ALL = {{(WAYS - FILTER_WAYS) {1'b0}}, {FILTER_WAYS{1'b1}}};
   localparam [SCAN_COUNT_W-1:0] SCAN_LIMIT = MAX_SCANS;
@@ -108,12 +109,17 @@ module hyl_maint_walker #(
   reg address_reg;
 
   // Walk form: a range of fewer lines than the slice's LLC places goes by
-  // address. The operands cannot change while the walk runs, because the
-  // register block refuses writes to them while it is busy.
-  wire [`HYL_LINE_W-1:0] range_span = maint_last_line - maint_first_line;
-  wire range_small = (range_span[`HYL_LINE_W-1:PLACES_W] == {(`HYL_LINE_W - PLACES_W) {1'b0}}) &&
-      !(&range_span[PLACES_W-1:0]);
-  wire start_address = maint_range && range_small;
+  // address. A 42-bit subtraction does not fit a cycle, so a range start
+  // subtracts the low PLACES_W bits into the cursor, which is not yet in use,
+  // and the next cycle (STATE_FORM) compares the high bits, allowing for the
+  // borrow. The operands cannot change meanwhile, because the register block
+  // refuses writes to them while it is busy.
+  wire [PLACES_W:0] low_span = {1'b0, maint_last_line[PLACES_W-1:0]} -
+      {1'b0, maint_first_line[PLACES_W-1:0]};
+  wire [`HYL_LINE_W-1:PLACES_W] first_high = maint_first_line[`HYL_LINE_W-1:PLACES_W];
+  wire [`HYL_LINE_W-1:PLACES_W] last_high = maint_last_line[`HYL_LINE_W-1:PLACES_W];
+  wire high_close = cursor_filter_reg ? (last_high == first_high + 1'b1) : (last_high == first_high);
+  wire range_small = high_close && !(&{cursor_way_reg, cursor_set_reg});
 
   // Address steps. The request register holds the current line and its valid
   // bit says whether the line is ours. The last line ends the walk before any
@@ -211,8 +217,11 @@ module hyl_maint_walker #(
       case (state_reg)
         STATE_IDLE: begin
           if (maint_start) begin
-            state_reg <= STATE_WALK;
+            state_reg <= maint_range ? STATE_FORM : STATE_WALK;
           end
+        end
+        STATE_FORM: begin
+          state_reg <= STATE_WALK;
         end
         STATE_WALK: begin
           if (walk_over) begin
@@ -231,13 +240,21 @@ module hyl_maint_walker #(
         end
       endcase
 
-      // Cursor
-      if (maint_start && (state_reg == STATE_IDLE)) begin
-        address_reg       <= start_address;
+      // Cursor, which holds the low span of a range until its form is known
+      if (maint_start && (state_reg == STATE_IDLE) && maint_range) begin
+        address_reg <= 1'b0;
+        {cursor_filter_reg, cursor_way_reg, cursor_set_reg} <= low_span;
+        cursor_end_reg <= 1'b1;
+      end else if (((state_reg == STATE_IDLE) && maint_start) ||
+                   ((state_reg == STATE_FORM) && !range_small)) begin
+        address_reg       <= 1'b0;
         cursor_filter_reg <= first_filter[WAY_W];
         cursor_way_reg    <= first_filter[WAY_W] ? first_filter[WAY_W-1:0] : first_llc[WAY_W-1:0];
         cursor_set_reg    <= first_set;
-        cursor_end_reg    <= !start_address && !first_filter[WAY_W] && !first_llc[WAY_W];
+        cursor_end_reg    <= !first_filter[WAY_W] && !first_llc[WAY_W];
+      end else if (state_reg == STATE_FORM) begin
+        address_reg    <= 1'b1;
+        cursor_end_reg <= 1'b0;
       end else if (address_step && at_last) begin
         cursor_end_reg <= 1'b1;
       end else if (rollback) begin
@@ -268,8 +285,8 @@ module hyl_maint_walker #(
       end
 
       // Transactions
-      if (maint_start && (state_reg == STATE_IDLE)) begin
-        request_valid_reg <= start_address && first_ours;
+      if (state_reg == STATE_FORM) begin
+        request_valid_reg <= range_small && first_ours;
       end else if (address_step) begin
         request_valid_reg <= !at_last && step_ours;
       end else if (issue) begin
