@@ -693,11 +693,14 @@ module tb_tracker;
     maint_kinds[kind]++;
   endtask
 
+  bit maint_thread_done = 0;
+
   task automatic maint_thread();
     while (!traffic_done) begin
       repeat ($urandom_range(50, 400)) @(posedge clk);
-      maint_run($urandom_range(0, 3), $urandom_range(0, 1));
+      if (!traffic_done) maint_run($urandom_range(0, 3), $urandom_range(0, 1));
     end
+    maint_thread_done = 1;
   endtask
 
   initial begin
@@ -757,7 +760,7 @@ module tb_tracker;
     // A last flush of everything leaves memory with the newest data and every
     // L2 empty
     if (MAINT != 0) begin
-      wait (!maint_start && !dut.u_maint_walker.state_reg);
+      wait (maint_thread_done);
       maint_run(0, 1'b1);
       repeat (20) @(posedge clk);
       foreach (lines[k]) begin
