@@ -3,8 +3,9 @@
 // AXI4 master shared by four slices. Reads and writes are picked round-robin
 // across the slices into two-entry queues, so every AXI output comes from
 // flops and every ready toward a slice depends only on queue occupancy. R and
-// B come back through their own register stages and are steered to the slice
-// named in the top two ID bits. Every transfer is one 64-byte line in one beat.
+// B come back through registers with one valid flop per slice, set for the
+// slice named in the top two ID bits. Every transfer is one 64-byte line in
+// one beat.
 module hyl_axi_mem_port (
     input wire clk,
     input wire rst,
@@ -76,9 +77,8 @@ module hyl_axi_mem_port (
   localparam ID_W = `HYL_MEM_ID_W;
   localparam OFFSET_W = `HYL_PA_W - `HYL_LINE_W;
 
-  // Queue entry layouts: {slice, index, line} for addresses, {slice, index, err, data} for R
+  // Address queue entries are {slice, index, line}
   localparam ADDR_Q_W = SLICE_SEL_W + ENTRY_W + LINE_W;
-  localparam R_Q_W = ID_W + 1 + DATA_W;
 
   // Fixed transfer attributes
   localparam [7:0] AXI_LEN_ONE = 8'd0;
@@ -229,66 +229,93 @@ module hyl_axi_mem_port (
   assign m_mem_wstrb  = {(DATA_W / 8) {1'b1}};
   assign m_mem_wlast  = 1'b1;
 
-  // Read data stage. SLVERR and DECERR both set RRESP[1].
-  wire r_in_ready;
-  wire r_out_valid;
-  wire [R_Q_W-1:0] r_out;
-  wire [1:0] r_count;
-  wire [SLICE_SEL_W-1:0] r_slice = r_out[R_Q_W-1-:SLICE_SEL_W];
-  wire r_out_ready = m_slice_rdata_ready[r_slice];
+  // Read data. Every slice output comes straight from a register, with one
+  // skid entry behind it, because the slice loads its buffer's fill flags and
+  // poison flags from these signals in the same cycle. SLVERR and DECERR both
+  // set RRESP[1].
+  reg [SLICES-1:0] r_valid_reg;
+  reg [ENTRY_W-1:0] r_id_reg;
+  reg r_err_reg;
+  reg [DATA_W-1:0] r_data_reg;
+  reg r_skid_valid_reg;
+  reg [ID_W-1:0] r_skid_id_reg;
+  reg r_skid_err_reg;
+  reg [DATA_W-1:0] r_skid_data_reg;
 
-  hyl_fifo #(
-      .DEPTH(2),
-      .WIDTH(R_Q_W)
-  ) u_r_queue (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(m_mem_rvalid && m_mem_rready),
-      .s_ready(r_in_ready),
-      .s_data ({m_mem_rid, m_mem_rresp[1], m_mem_rdata}),
-      .m_valid(r_out_valid),
-      .m_ready(r_out_ready),
-      .m_data (r_out),
-      .count  (r_count)
-  );
+  wire r_in_take = m_mem_rvalid && m_mem_rready;
+  wire r_out_free = !(|(r_valid_reg & ~m_slice_rdata_ready));
+  wire r_load = r_out_free && (r_skid_valid_reg || r_in_take);
+  wire [ID_W-1:0] r_load_id = r_skid_valid_reg ? r_skid_id_reg : m_mem_rid;
+  wire [SLICE_SEL_W-1:0] r_load_slice = r_load_id[ID_W-1-:SLICE_SEL_W];
 
-  assign m_mem_rready = r_in_ready && !rst;
+  assign m_mem_rready = !r_skid_valid_reg && !rst;
 
-  // Write response stage, always accepted because the slices always accept
-  reg b_valid_reg;
-  reg [ID_W-1:0] b_id_reg;
+  always @(posedge clk) begin
+    if (rst) begin
+      r_valid_reg      <= {SLICES{1'b0}};
+      r_skid_valid_reg <= 1'b0;
+    end else begin
+      if (r_out_free) begin
+        for (s = 0; s < SLICES; s = s + 1) begin
+          r_valid_reg[s] <= r_load && (r_load_slice == s[SLICE_SEL_W-1:0]);
+        end
+        r_skid_valid_reg <= 1'b0;
+      end else if (r_in_take) begin
+        r_skid_valid_reg <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (r_load) begin
+      r_id_reg   <= r_load_id[ENTRY_W-1:0];
+      r_err_reg  <= r_skid_valid_reg ? r_skid_err_reg : m_mem_rresp[1];
+      r_data_reg <= r_skid_valid_reg ? r_skid_data_reg : m_mem_rdata;
+    end
+    if (!r_out_free && r_in_take) begin
+      r_skid_id_reg   <= m_mem_rid;
+      r_skid_err_reg  <= m_mem_rresp[1];
+      r_skid_data_reg <= m_mem_rdata;
+    end
+  end
+
+  // Write responses, always accepted because the slices always accept
+  reg [SLICES-1:0] b_valid_reg;
+  reg [PEND_W-1:0] b_id_reg;
   reg b_err_reg;
 
   assign m_mem_bready = !rst;
 
   always @(posedge clk) begin
     if (rst) begin
-      b_valid_reg <= 1'b0;
+      b_valid_reg <= {SLICES{1'b0}};
     end else begin
-      b_valid_reg <= m_mem_bvalid;
+      for (s = 0; s < SLICES; s = s + 1) begin
+        b_valid_reg[s] <= m_mem_bvalid && (m_mem_bid[ID_W-1-:SLICE_SEL_W] == s[SLICE_SEL_W-1:0]);
+      end
     end
   end
 
   always @(posedge clk) begin
-    b_id_reg  <= m_mem_bid;
+    b_id_reg  <= m_mem_bid[PEND_W-1:0];
     b_err_reg <= m_mem_bresp[1];
   end
 
-  // Steering by ID
+  // Outputs per slice
   genvar g;
   generate
     for (g = 0; g < SLICES; g = g + 1) begin : g_route
-      assign m_slice_rdata_valid[g] = r_out_valid && (r_slice == g);
-      assign m_slice_rdata_id[g*ENTRY_W+:ENTRY_W] = r_out[DATA_W+1+:ENTRY_W];
-      assign m_slice_rdata[g*DATA_W+:DATA_W] = r_out[DATA_W-1:0];
-      assign m_slice_rdata_err[g] = r_out[DATA_W];
+      assign m_slice_rdata_valid[g] = r_valid_reg[g];
+      assign m_slice_rdata_id[g*ENTRY_W+:ENTRY_W] = r_id_reg;
+      assign m_slice_rdata[g*DATA_W+:DATA_W] = r_data_reg;
+      assign m_slice_rdata_err[g] = r_err_reg;
 
-      assign m_slice_wresp_valid[g] = b_valid_reg && (b_id_reg[ID_W-1-:SLICE_SEL_W] == g);
-      assign m_slice_wresp_id[g*PEND_W+:PEND_W] = b_id_reg[PEND_W-1:0];
+      assign m_slice_wresp_valid[g] = b_valid_reg[g];
+      assign m_slice_wresp_id[g*PEND_W+:PEND_W] = b_id_reg;
       assign m_slice_wresp_err[g] = b_err_reg;
     end
   endgenerate
 
-  wire unused_ok = &{1'b0, m_mem_rlast, m_mem_rresp[0], m_mem_bresp[0], ar_count, aw_count, w_count, r_count};
+  wire unused_ok = &{1'b0, m_mem_rlast, m_mem_rresp[0], m_mem_bresp[0], ar_count, aw_count, w_count};
 
 endmodule
