@@ -68,7 +68,9 @@ module hyl_mem_handler_chk (
   logic                         wr_line_pending;
   logic                         all_free;
 
-  // A read is checked when it is first offered to the port
+  // A read is checked when it is first offered to the port. The handler
+  // decides on the offer one cycle ahead, so a send in the offer's own cycle
+  // comes after the read and is not a hazard.
   logic                         rd_offer_held;
   wire                          rd_offer_start = m_mem_rd_valid && !rd_offer_held;
 
@@ -78,7 +80,7 @@ module hyl_mem_handler_chk (
   end
 
   always_comb begin
-    rd_line_written = wb_send_valid && (wb_send_line == m_mem_rd_line);
+    rd_line_written = 1'b0;
     wr_line_pending = 1'b0;
     all_free = 1'b1;
     for (int i = 0; i < WBN; i++) begin
@@ -208,12 +210,9 @@ module hyl_mem_handler_chk (
   assert property (@(posedge clk) disable iff (rst) m_mem_wr_valid |-> buf_rd_data_valid)
   else $error("hyl_mem_handler: write offered without buffer data");
 
-  a_done_after_data :
-  assert property (@(posedge clk) disable iff (rst) rd_done_valid |-> $past(
-      rdata_take
-  ) && $past(
-      s_mem_rdata_id
-  ) == rd_done_entry)
+  a_done_with_data :
+  assert property (@(posedge clk) disable iff (rst)
+      rd_done_valid |-> rdata_take && s_mem_rdata_id == rd_done_entry)
   else $error("hyl_mem_handler: read done for entry %0d without its data", rd_done_entry);
 
   a_idle :

@@ -3,11 +3,14 @@
 // Memory reads and the writeback buffer of one slice. A read enters a
 // one-entry stage and waits there while its line is being written (in a sent
 // writeback entry or in the pending-write list), and its data goes straight
-// into the entry's buffer slot. Sent writebacks leave in send order: the data
+// into the entry's buffer slot. The read is offered to the port from a flop,
+// so its line is checked one cycle ahead of the offer. Sent writebacks leave in send order: the data
 // is read from the buffer and offered to the port in the next cycle, and the
 // offer is repeated until the port takes it. A written line then stays in the
 // pending-write list, by a partial address, until its response returns.
-module hyl_mem_handler (
+module hyl_mem_handler #(
+    parameter MAX_READS = `HYL_MAX_MEM_READS
+) (
     input wire clk,
     input wire rst,
 
@@ -72,7 +75,8 @@ module hyl_mem_handler (
   localparam PEND_ENTRIES = `HYL_PEND_WRITES;
   localparam PEND_W = 5;
   localparam READ_COUNT_W = 5;
-  localparam [READ_COUNT_W-1:0] MAX_READS = `HYL_MAX_MEM_READS;
+  localparam [31:0] MAX_READS_WORD = MAX_READS;
+  localparam [READ_COUNT_W-1:0] READ_LIMIT = MAX_READS_WORD[READ_COUNT_W-1:0];
 
   // The pending list keeps line bits [15:0] only. Lines of one slice that agree
   // there are 4 MiB apart, and a false match only delays the access.
@@ -101,14 +105,14 @@ module hyl_mem_handler (
   // Read stage and completion
   reg rd_out_valid_reg;
   reg rd_out_valid_next;
-  reg rd_out_offer_reg;
+  reg rd_issue_reg;
+  reg rd_issue_next;
   reg [`HYL_ENTRY_W-1:0] rd_out_entry_reg;
   reg [`HYL_LINE_W-1:0] rd_out_line_reg;
   reg [READ_COUNT_W-1:0] rd_count_reg;
   reg [READ_COUNT_W-1:0] rd_count_next;
-  reg rd_done_valid_reg;
-  reg [`HYL_ENTRY_W-1:0] rd_done_entry_reg;
-  reg rd_done_err_reg;
+
+  wire [`HYL_LINE_W-1:0] rd_check_line = rd_out_valid_reg ? rd_out_line_reg : rd_line;
 
   // Free entry for allocation
   reg [WB_ENTRIES-1:0] wb_free;
@@ -177,7 +181,7 @@ module hyl_mem_handler (
     for (i = PEND_ENTRIES - 1; i >= 0; i = i - 1) begin
       head_pend_match[i] = pend_valid_reg[i] && (pend_part_reg[i] == head_part);
       next_pend_match[i] = pend_valid_reg[i] && (pend_part_reg[i] == next_part);
-      rd_pend_match[i] = pend_valid_reg[i] && (pend_part_reg[i] == rd_out_line_reg[PART_W-1:0]);
+      rd_pend_match[i] = pend_valid_reg[i] && (pend_part_reg[i] == rd_check_line[PART_W-1:0]);
       pend_count = pend_count + {{PEND_W{1'b0}}, pend_valid_reg[i]};
       if (!pend_valid_reg[i]) begin
         pend_first_free = i[PEND_W-1:0];
@@ -259,10 +263,17 @@ module hyl_mem_handler (
   reg [PEND_ENTRIES-1:0] fence_pend_mark_reg;
   reg [PEND_ENTRIES-1:0] fence_pend_mark_next;
 
+  // A marked entry is sent, so only the port's acceptance can free it. The
+  // late send index is decoded on its own rather than through the entry state.
+  reg [WB_ENTRIES-1:0] wb_written;
+  reg [WB_ENTRIES-1:0] wb_sending;
+
   always @(*) begin
     for (i = 0; i < WB_ENTRIES; i = i + 1) begin
-      fence_wb_mark_next[i] = fence_start ? (wb_state_next[i] == WB_SENT) :
-          (fence_wb_mark_reg[i] && (wb_state_next[i] == WB_SENT));
+      wb_written[i] = wr_accept && (order_head == i[`HYL_WB_W-1:0]);
+      wb_sending[i] = wb_send_valid && (wb_send_index == i[`HYL_WB_W-1:0]);
+      fence_wb_mark_next[i] = fence_start ? ((wb_sent[i] && !wb_written[i]) || wb_sending[i]) :
+          (fence_wb_mark_reg[i] && !wb_written[i]);
     end
     fence_pend_mark_next = fence_start ? pend_valid_next : (fence_pend_mark_reg & pend_valid_next);
     if (!fence_start && wr_accept && fence_wb_mark_reg[order_head]) begin
@@ -284,37 +295,50 @@ module hyl_mem_handler (
     end
   end
 
-  // Read-after-write hazard of the staged read. Once offered to the port, a
-  // read stays offered, so a later write of its line does not take it back.
+  // Read-after-write hazard, checked for the staged read or, with the stage
+  // empty, for the read the tracker offers. A read is offered to the port in
+  // the cycle after its check passes and stays offered, so a write of its line
+  // sent in or after that cycle does not take it back.
   reg [WB_ENTRIES-1:0] rd_wb_match;
 
   always @(*) begin
     for (i = 0; i < WB_ENTRIES; i = i + 1) begin
-      rd_wb_match[i] = wb_sent[i] && (wb_line_reg[i] == rd_out_line_reg);
+      rd_wb_match[i] = wb_sent[i] && (wb_line_reg[i] == rd_check_line);
     end
   end
 
-  // A send in this cycle is not yet in the entry state, so compare it directly
-  wire rd_send_match = wb_send_valid && (wb_send_line == rd_out_line_reg);
-  wire rd_hazard = (|rd_wb_match) || (|rd_pend_match) || rd_send_match;
+  // A send in this cycle is not yet in the entry state. Its line comes late
+  // from the tracker, so any send holds the read for a cycle instead of being
+  // compared, and the entry state covers it from the next cycle on.
+  wire rd_hazard = (|rd_wb_match) || (|rd_pend_match) || wb_send_valid;
 
   // Read issue
   wire rd_data_take = s_mem_rdata_valid && buf_wr_ready;
   wire rd_take = rd_valid && rd_ready;
 
-  assign rd_ready = !rd_out_valid_reg && (rd_count_reg != MAX_READS);
+  assign rd_ready = !rd_out_valid_reg && (rd_count_reg != READ_LIMIT);
 
-  assign m_mem_rd_valid = rd_out_valid_reg && (rd_out_offer_reg || !rd_hazard);
+  assign m_mem_rd_valid = rd_issue_reg;
   assign m_mem_rd_id = rd_out_entry_reg;
   assign m_mem_rd_line = rd_out_line_reg;
 
   always @(*) begin
     rd_out_valid_next = rd_out_valid_reg;
-    if (m_mem_rd_valid && m_mem_rd_ready) begin
+    if (rd_issue_reg && m_mem_rd_ready) begin
       rd_out_valid_next = 1'b0;
     end
     if (rd_take) begin
       rd_out_valid_next = 1'b1;
+    end
+  end
+
+  always @(*) begin
+    if (rd_issue_reg) begin
+      rd_issue_next = !m_mem_rd_ready;
+    end else if (rd_out_valid_reg) begin
+      rd_issue_next = !rd_hazard;
+    end else begin
+      rd_issue_next = rd_take && !rd_hazard;
     end
   end
 
@@ -334,9 +358,12 @@ module hyl_mem_handler (
   assign buf_wr_err = s_mem_rdata_err;
   assign s_mem_rdata_ready = buf_wr_ready;
 
-  assign rd_done_valid = rd_done_valid_reg;
-  assign rd_done_entry = rd_done_entry_reg;
-  assign rd_done_err = rd_done_err_reg;
+  // The port presents read data from its own registers, so the tracker hears
+  // of the read in the cycle the data is written, and acts on it one cycle
+  // later, when the slot can be read.
+  assign rd_done_valid = rd_data_take;
+  assign rd_done_entry = s_mem_rdata_id;
+  assign rd_done_err = s_mem_rdata_err;
 
   // Control state
   always @(posedge clk) begin
@@ -348,9 +375,8 @@ module hyl_mem_handler (
       wr_stage_valid_reg <= 1'b0;
       buf_rd_hold_reg    <= 1'b0;
       rd_out_valid_reg   <= 1'b0;
-      rd_out_offer_reg   <= 1'b0;
+      rd_issue_reg       <= 1'b0;
       rd_count_reg       <= {READ_COUNT_W{1'b0}};
-      rd_done_valid_reg  <= 1'b0;
     end else begin
       for (i = 0; i < WB_ENTRIES; i = i + 1) begin
         wb_state_reg[i] <= wb_state_next[i];
@@ -359,17 +385,14 @@ module hyl_mem_handler (
       wr_stage_valid_reg <= wr_stage_valid_next;
       buf_rd_hold_reg    <= buf_rd_valid && !buf_rd_ready;
       rd_out_valid_reg   <= rd_out_valid_next;
-      rd_out_offer_reg   <= m_mem_rd_valid && !m_mem_rd_ready;
+      rd_issue_reg       <= rd_issue_next;
       rd_count_reg       <= rd_count_next;
-      rd_done_valid_reg  <= rd_data_take;
     end
   end
 
   // Addresses and identifiers
   always @(posedge clk) begin
     buf_rd_hold_index_reg <= buf_rd_index;
-    rd_done_entry_reg <= s_mem_rdata_id;
-    rd_done_err_reg <= s_mem_rdata_err;
     if (rd_take) begin
       rd_out_entry_reg <= rd_entry;
       rd_out_line_reg  <= rd_line;

@@ -267,6 +267,7 @@ module tb_mem_handler;
   bit rd_written[SL][ENTRIES];
   int rd_out_count[SL];
   bit rd_staged[SL];
+  bit rd_cause_seen[SL];
   line_t rd_staged_line[SL];
   bit rd_offer_held[SL];
   int rd_out_max[SL];
@@ -428,6 +429,7 @@ module tb_mem_handler;
       wb_order[s].delete();
       rd_out_count[s] = 0;
       rd_staged[s] = 0;
+      rd_cause_seen[s] = 0;
       rd_offer_held[s] = 0;
       reserved_count[s] = 0;
       sent_count[s] = 0;
@@ -446,6 +448,7 @@ module tb_mem_handler;
     int e;
     int p;
     int idx;
+    line_t check_line;
 
     // Idle flag, against the state before this edge
     if (wb_idle[s] !== (reserved_count[s] == 0 && sent_count[s] == 0))
@@ -456,22 +459,6 @@ module tb_mem_handler;
            reserved_count[s],
            sent_count[s]
            ));
-
-    // Read done
-    if (rd_done_valid[s]) begin
-      e = rd_done_entry[s];
-      if (!rd_busy[s][e] || !rd_written[s][e])
-        fail($sformatf("slice %0d done for entry %0d without data", s, e));
-      else begin
-        if (rd_done_err[s] !== rd_err_sent[s][e])
-          fail($sformatf("slice %0d entry %0d done error flag", s, e));
-        if (!rd_err_sent[s][e] && rd_known[s][e] && buf_data[s][e] !== rd_expect[s][e])
-          fail($sformatf("slice %0d entry %0d line %h read stale data", s, e, rd_busy_line[s][e]));
-        rd_busy[s][e] = 0;
-        rd_out_count[s]--;
-        rd_done_total[s]++;
-      end
-    end
 
     // Read offered to the port, checked against the writes when first offered
     if (p_rd_valid[s] && !rd_offer_held[s]) begin
@@ -487,11 +474,13 @@ module tb_mem_handler;
     end
     rd_offer_held[s] = p_rd_valid[s] && !p_rd_ready[s];
 
-    // A staged read may be held back only by a write of its line
-    if (rd_staged[s] && !p_rd_valid[s] && !line_near_write(
-            s, rd_staged_line[s]
-        ) && !(wb_send_valid[s] && wb_send_line[s] == rd_staged_line[s]))
+    // A staged read may be held back only by a write of its line, or for one
+    // cycle by a send of any line. The handler decides on the offer one cycle
+    // ahead, so the cause is the one it saw then.
+    if (rd_staged[s] && !p_rd_valid[s] && !rd_cause_seen[s])
       fail($sformatf("slice %0d held read of %h without cause", s, rd_staged_line[s]));
+    check_line = rd_staged[s] ? rd_staged_line[s] : rd_line[s];
+    rd_cause_seen[s] = line_near_write(s, check_line) || wb_send_valid[s];
 
     // Read limit: the handler must refuse only while a read is staged or at the limit
     if (rd_valid[s] && !rd_ready[s] && rd_out_count[s] < MAX_READS && !rd_staged[s])
@@ -530,6 +519,22 @@ module tb_mem_handler;
       end
       buf_data[s][e] = buf_wr_data[s];
       buf_err[s][e]  = buf_wr_err[s];
+    end
+
+    // Read done, in the cycle its data is written
+    if (rd_done_valid[s]) begin
+      e = rd_done_entry[s];
+      if (!rd_busy[s][e] || !rd_written[s][e])
+        fail($sformatf("slice %0d done for entry %0d without data", s, e));
+      else begin
+        if (rd_done_err[s] !== rd_err_sent[s][e])
+          fail($sformatf("slice %0d entry %0d done error flag", s, e));
+        if (!rd_err_sent[s][e] && rd_known[s][e] && buf_data[s][e] !== rd_expect[s][e])
+          fail($sformatf("slice %0d entry %0d line %h read stale data", s, e, rd_busy_line[s][e]));
+        rd_busy[s][e] = 0;
+        rd_out_count[s]--;
+        rd_done_total[s]++;
+      end
     end
 
     // Writeback allocation, send and cancel
