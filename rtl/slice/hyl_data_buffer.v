@@ -194,28 +194,32 @@ module hyl_data_buffer (
   end
 
   // Poison flags. A line is assembled from beat 0 and then beat 1 of one
-  // array read, so beat 0 sets the flag and beat 1 can only add to it. The
-  // updates work on the whole slot number space so that no index runs past
-  // the flags.
+  // array read, so beat 0 sets the flag and beat 1 can only add to it. Each
+  // flag decodes its own writers, so the late memory and core grants reach a
+  // flag through a few gates and never through a mux over all slots.
   reg  [     SLOTS-1:0] poison_reg;
   reg  [     SLOTS-1:0] poison_next;
-  reg  [SLOT_SPACE-1:0] poison_work;
 
   wire [SLOT_SPACE-1:0] poison_space = {{(SLOT_SPACE - SLOTS) {1'b0}}, poison_reg};
 
-  always @(*) begin
-    poison_work = poison_space;
-    if (core_wr_grant) begin
-      poison_work[core_wr_slot] = 1'b0;
+  generate
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_poison_flag
+      localparam [`HYL_SLOT_W-1:0] SLOT_INDEX = slot;
+
+      wire arr_here = arr_wr_valid && arr_wr_slot == SLOT_INDEX;
+      wire mem_here = mem_wr_grant && mem_wr_slot == SLOT_INDEX;
+      wire core_here = core_wr_grant && core_wr_slot == SLOT_INDEX;
+      wire before_arr = mem_here ? mem_wr_err : !core_here && poison_reg[slot];
+
+      always @(*) begin
+        if (arr_here) begin
+          poison_next[slot] = arr_wr_err || (arr_wr_beat && before_arr);
+        end else begin
+          poison_next[slot] = before_arr;
+        end
+      end
     end
-    if (mem_wr_grant) begin
-      poison_work[mem_wr_slot] = mem_wr_err;
-    end
-    if (arr_wr_valid) begin
-      poison_work[arr_wr_slot] = arr_wr_err || (arr_wr_beat && poison_work[arr_wr_slot]);
-    end
-    poison_next = poison_work[SLOTS-1:0];
-  end
+  endgenerate
 
   always @(posedge clk) begin
     if (rst) begin
