@@ -35,7 +35,9 @@ module hyl_data_buffer_chk (
     input logic [                1:0] out_rd_main,
     input logic [                1:0] arr_rd_pair,
     input logic [                1:0] out_rd_pair,
-    input logic                       mw_rd_grant
+    input logic                       mw_rd_grant,
+    input logic                       arr_rd_fill,
+    input logic                       out_rd_fill
 );
 
   // Requests hold until accepted
@@ -127,6 +129,55 @@ module hyl_data_buffer_chk (
   ))
   else $error("hyl_data_buffer: array read beat 1 did not follow beat 0");
 
+  // Newest copy of each beat of an entry slot. A memory write puts both beats
+  // in the fill pair, and any other write of a beat moves that beat to the
+  // main halves. The buffer keeps one fill flag per slot, so a slot filled from
+  // memory and then overwritten by one beat alone would read the other beat
+  // from the wrong pair. Every read must go to the pair with the newest copy.
+  logic [`HYL_ENTRIES-1:0] newest_in_fill[2];
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      newest_in_fill[0] <= '0;
+      newest_in_fill[1] <= '0;
+    end else begin
+      if (core_wr_grant && core_wr_slot < `HYL_ENTRIES) begin
+        newest_in_fill[core_wr_beat][core_wr_slot] <= 1'b0;
+      end
+      if (arr_wr_valid && arr_wr_slot < `HYL_ENTRIES) begin
+        newest_in_fill[arr_wr_beat][arr_wr_slot] <= 1'b0;
+      end
+      if (mem_wr_grant) begin
+        newest_in_fill[0][mem_wr_slot] <= 1'b1;
+        newest_in_fill[1][mem_wr_slot] <= 1'b1;
+      end
+    end
+  end
+
+  a_out_rd_newest :
+  assert property (@(posedge clk) disable iff (rst)
+      out_rd_valid && out_rd_ready && out_rd_slot < `HYL_ENTRIES |->
+      out_rd_fill == newest_in_fill[out_rd_beat][out_rd_slot])
+  else
+    $error(
+        "hyl_data_buffer: output read of slot %0d beat %0d from the %s pair, which holds a stale copy",
+        out_rd_slot,
+        out_rd_beat,
+        out_rd_fill ? "fill" : "main"
+    );
+
+  a_arr_rd_newest :
+  assert property (@(posedge clk) disable iff (rst)
+      arr_rd_valid && arr_rd_slot < `HYL_ENTRIES |->
+      arr_rd_fill == newest_in_fill[arr_rd_beat][arr_rd_slot])
+  else
+    $error(
+        "hyl_data_buffer: array read of slot %0d beat %0d from the %s pair, which holds a stale copy",
+        arr_rd_slot,
+        arr_rd_beat,
+        arr_rd_fill ? "fill" : "main"
+    );
+
 endmodule
 
 bind hyl_data_buffer hyl_data_buffer_chk u_hyl_data_buffer_chk (
@@ -163,5 +214,7 @@ bind hyl_data_buffer hyl_data_buffer_chk u_hyl_data_buffer_chk (
     .out_rd_main  (out_rd_main),
     .arr_rd_pair  (arr_rd_pair),
     .out_rd_pair  (out_rd_pair),
-    .mw_rd_grant  (mw_rd_grant)
+    .mw_rd_grant  (mw_rd_grant),
+    .arr_rd_fill  (arr_rd_fill),
+    .out_rd_fill  (out_rd_fill)
 );
