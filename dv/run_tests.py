@@ -41,7 +41,7 @@ def known_issues(readme):
     return names
 
 
-def collect(root, listing=None):
+def collect(root, listing=None, logdir=None):
     # A list other than the suite's, such as the regression's, brings no unit tests
     tests, problems = [], []
     units = sorted((root / "dv/unit").glob("*/")) if listing is None else []
@@ -55,6 +55,13 @@ def collect(root, listing=None):
             "seed": "1",
             "plusargs": "+seed=1",
         })
+        # A unit's copy.py writes a faulty copy of its RTL, a file list and the
+        # message that the testbench must fail with on that copy
+        if logdir and (unit / "copy.py").exists():
+            copy_dir = logdir / "copy" / unit.name
+            tests.append({**tests[-1], "name": f"tb_{unit.name}/copy",
+                          "filelist": str(copy_dir / f"{unit.name}.f"),
+                          "copy": f"dv/unit/{unit.name}/copy.py", "copy_dir": copy_dir})
     if not listing.exists():
         problems.append(f"{listing} is missing")
         return tests, problems
@@ -136,6 +143,9 @@ def shell(cmd, cwd, log, timeout):
 def build(key, test, root, logdir, timeout):
     log = logdir / f"build_{key}.log"
     log.unlink(missing_ok=True)
+    if "copy" in test and shell(f"python3 {test['copy']} {root} {test['copy_dir']}", root, log,
+                                timeout) != 0:
+        return False
     if not (root / test["filelist"]).exists():
         log.write_text(f"run_tests: {test['filelist']} is missing\n")
         return False
@@ -151,7 +161,12 @@ def run(test, key, root, logdir, timeout):
     seconds = time.monotonic() - start
     if status is None:
         return "timeout", seconds, log
-    passed = log.read_text(errors="replace").splitlines().count("TEST PASSED") == 1
+    text = log.read_text(errors="replace")
+    if "copy" in test:
+        expect = test["copy_dir"] / "expect.txt"
+        expected = expect.read_text().strip() if expect.exists() else ""
+        return ("pass" if status != 0 and expected and expected in text else "fail"), seconds, log
+    passed = text.splitlines().count("TEST PASSED") == 1
     return ("pass" if status == 0 and passed else "fail"), seconds, log
 
 
@@ -168,7 +183,7 @@ def main():
     logdir = args.build_dir.resolve()
     (logdir / "obj").mkdir(parents=True, exist_ok=True)
 
-    tests, problems = collect(root, args.list.resolve() if args.list else None)
+    tests, problems = collect(root, args.list.resolve() if args.list else None, logdir)
     if args.only:
         tests = [t for t in tests if t["name"] in args.only or t["name"].split("/")[0] in args.only]
         problems = []
@@ -177,7 +192,7 @@ def main():
     # One build for each file list, top and parameter set
     keys = {}
     for test in tests:
-        key = test["top"] + re.sub(r"\W+", "_", test["params"])
+        key = test["top"] + re.sub(r"\W+", "_", test["params"]) + ("_copy" if "copy" in test else "")
         keys.setdefault(key, test)
         test["key"] = key
     print(f"{len(tests)} tests, {len(keys)} builds, {args.jobs} jobs, logs in {logdir}", flush=True)
