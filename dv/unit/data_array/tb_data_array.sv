@@ -438,6 +438,14 @@ module tb_data_array;
       .mw_rd_data       (mw_rd_data)
   );
 
+  // The random buffer traffic overwrites single beats of slots filled from
+  // memory on purpose and expects the stale other beat, so the checks that
+  // forbid such reads in a slice are switched off here.
+  initial begin
+    $assertoff(0, u_data_buffer.u_hyl_data_buffer_chk.a_out_rd_newest);
+    $assertoff(0, u_data_buffer.u_hyl_data_buffer_chk.a_arr_rd_newest);
+  end
+
   // Reference: contents known only after a write, poison per slot. Memory
   // data goes to the fill halves of an entry slot, and the slot's flag tells
   // which halves a read sees.
