@@ -6,7 +6,7 @@ reach cover
 prove: mode prove
 prove: depth 1
 cover: mode cover
-cover: depth 60
+cover: depth 24
 timeout 600
 
 [engines]
@@ -14,12 +14,12 @@ prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-read_slang --top hyl_mem_handler_fv +incdir+. hyl_fifo.v hyl_mem_handler.v hyl_mem_handler_fv.sv
+safety: read_slang --top hyl_mem_handler_fv +incdir+. hyl_mem_handler.v hyl_mem_handler_fv.sv
+reach: read_slang --top hyl_mem_handler_fv -G MAX_READS=4 +incdir+. hyl_mem_handler.v hyl_mem_handler_fv.sv
 prep -top hyl_mem_handler_fv
 memory_map
 
 [files]
 hyl_mem_handler_fv.sv
-../rtl/common/hyl_fifo.v
 ../rtl/mem/hyl_mem_handler.v
 ../rtl/include/hyl_defs.vh

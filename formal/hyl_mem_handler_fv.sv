@@ -1,9 +1,12 @@
-// Formal harness for hyl_mem_handler: the tracker, the data buffer and the
-// memory port are modelled by their contracts, and one symbolic line is
-// followed through the writeback buffer and the pending-write list
+// Formal harness for hyl_mem_handler: the tracker, the data buffer, the
+// memory port and the maintenance walker are modelled by their contracts, and
+// one symbolic line is followed through the writeback buffer and the
+// pending-write list
 `include "hyl_defs.vh"
 
-module hyl_mem_handler_fv (
+module hyl_mem_handler_fv #(
+    parameter MAX_READS = `HYL_MAX_MEM_READS
+) (
     input logic clk,
     input logic reset_request,
 
@@ -16,6 +19,7 @@ module hyl_mem_handler_fv (
     input logic [ `HYL_LINE_W-1:0] wb_send_line,
     input logic                    wb_cancel_valid,
     input logic [   `HYL_WB_W-1:0] wb_cancel_index,
+    input logic                    fence_start,
 
     input logic                       buf_wr_ready,
     input logic                       buf_rd_ready,
@@ -34,7 +38,6 @@ module hyl_mem_handler_fv (
 
   localparam WB_ENTRIES = `HYL_WB_ENTRIES;
   localparam PEND = `HYL_PEND_WRITES;
-  localparam MAX_READS = `HYL_MAX_MEM_READS;
 
   // Reset in the first cycle and whenever the environment asks for it
   logic started_reg = 1'b0;
@@ -59,6 +62,7 @@ module hyl_mem_handler_fv (
   wire  [      `HYL_WB_W-1:0] wb_alloc_index;
   wire                        wb_idle;
   wire                        wr_err_event;
+  wire                        fence_done;
   wire                        buf_wr_valid;
   wire  [    `HYL_SLOT_W-1:0] buf_wr_slot;
   wire  [`HYL_MEM_DATA_W-1:0] buf_wr_data;
@@ -85,7 +89,9 @@ module hyl_mem_handler_fv (
     end
   end
 
-  hyl_mem_handler dut (
+  hyl_mem_handler #(
+      .MAX_READS(MAX_READS)
+  ) dut (
       .clk              (clk),
       .rst              (rst),
       .rd_valid         (rd_valid),
@@ -105,6 +111,8 @@ module hyl_mem_handler_fv (
       .wb_cancel_index  (wb_cancel_index),
       .wb_idle          (wb_idle),
       .wr_err_event     (wr_err_event),
+      .fence_start      (fence_start),
+      .fence_done       (fence_done),
       .buf_wr_valid     (buf_wr_valid),
       .buf_wr_ready     (buf_wr_ready),
       .buf_wr_slot      (buf_wr_slot),
@@ -271,15 +279,82 @@ module hyl_mem_handler_fv (
   end
 
   // ---------------------------------------------------------------------------
+  // Write fence. The walker starts a fence only while none is running, and the
+  // fence must wait for every write that is sent or pending after the cycle
+  // of its start, including a write that moves to the pending list later.
+
+  logic fence_running_reg;
+  logic fence_had_write_reg;
+  logic [WB_ENTRIES-1:0] fence_wb_reg;
+  logic [WB_ENTRIES-1:0] fence_wb_next;
+  logic [PEND-1:0] fence_pend_reg;
+  logic [PEND-1:0] fence_pend_next;
+  logic [PEND-1:0] pend_busy_next;
+
+  integer f;
+
+  always_comb begin
+    for (f = 0; f < WB_ENTRIES; f = f + 1) begin
+      if (fence_start) begin
+        fence_wb_next[f] = (wb_send_valid && (wb_send_index == f)) ||
+            ((wb_state_reg[f] == SENT) && !(wr_take && (written_entry == f)));
+      end else begin
+        fence_wb_next[f] = fence_wb_reg[f] && !(wr_take && (written_entry == f));
+      end
+    end
+    for (f = 0; f < PEND; f = f + 1) begin
+      pend_busy_next[f] = (pend_busy_reg[f] && !(s_mem_wresp_valid && (s_mem_wresp_id == f))) ||
+          (wr_take && (m_mem_wr_id == f));
+      fence_pend_next[f] = (fence_start || fence_pend_reg[f]) && pend_busy_next[f];
+    end
+    if (!fence_start && wr_take && fence_wb_reg[written_entry]) begin
+      fence_pend_next[m_mem_wr_id] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      fence_running_reg   <= 1'b0;
+      fence_had_write_reg <= 1'b0;
+      fence_wb_reg        <= '0;
+      fence_pend_reg      <= '0;
+    end else begin
+      fence_running_reg <= fence_start || (fence_running_reg && !fence_done);
+      if (fence_start) begin
+        fence_had_write_reg <= (fence_wb_next != '0) || (fence_pend_next != '0);
+      end
+      fence_wb_reg   <= fence_wb_next;
+      fence_pend_reg <= fence_pend_next;
+    end
+  end
+
+  always_comb begin
+    if (!rst) begin
+      assume (!(fence_start && fence_running_reg));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Properties
 
-  wire line_written_now = wb_send_valid && (wb_send_line == line_reg);
+  // First cycle of an offer to the port
+  logic rd_offer_held_reg;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      rd_offer_held_reg <= 1'b0;
+    end else begin
+      rd_offer_held_reg <= m_mem_rd_valid && !m_mem_rd_ready;
+    end
+  end
+
+  wire rd_offer_start = m_mem_rd_valid && !rd_offer_held_reg;
 
   always_comb begin
     if (!rst) begin
       // Read after write
-      a_read_taken_after_write :
-      assert (!(rd_take && (rd_line == line_reg)) || !(line_buffered || line_pending || line_written_now));
+      a_read_offered_after_write :
+      assert (!(rd_offer_start && line_read_reg) || !(line_buffered || line_pending));
       a_read_issued_after_write :
       assert (!(rd_issue && (m_mem_rd_line == line_reg)) || !(line_buffered || line_pending));
 
@@ -299,6 +374,12 @@ module hyl_mem_handler_fv (
       a_written_was_sent : assert (!wr_take || (wb_state_reg[written_entry] == SENT));
       a_idle : assert (wb_idle == ((&shadow_free) && (pend_busy_reg == '0)));
 
+      // Fence
+      a_fence_done_running : assert (!fence_done || fence_running_reg);
+      a_fence_done_drained :
+      assert (!fence_done || ((fence_wb_reg == '0) && (fence_pend_reg == '0)));
+
+      c_fence_waited : cover (fence_done && fence_had_write_reg);
       c_write_behind_write : cover (wr_take && (m_mem_wr_line == line_reg) && pend_is_line_reg[0]);
       c_read_at_limit : cover (reads_out_reg == MAX_READS);
     end
@@ -313,11 +394,13 @@ module hyl_mem_handler_fv (
   integer p;
   integer q;
   logic [WB_W:0] sent_count;
+  logic [WB_ENTRIES-1:0] sent_mask;
 
   always_comb begin
     sent_count = '0;
     for (q = 0; q < WB_ENTRIES; q = q + 1) begin
-      sent_count = sent_count + (wb_state_reg[q] == SENT);
+      sent_mask[q] = (wb_state_reg[q] == SENT);
+      sent_count   = sent_count + sent_mask[q];
     end
   end
 
@@ -388,8 +471,15 @@ module hyl_mem_handler_fv (
       h_read_stage : assert (reads_out_reg == reads_issued_reg + dut.rd_out_valid_reg);
       h_stage_line :
       assert (!dut.rd_out_valid_reg || (line_read_reg == (dut.rd_out_line_reg == line_reg)));
-      h_stage_clear :
-      assert (!(dut.rd_out_valid_reg && line_read_reg) || !(line_buffered || line_pending));
+      h_issue_staged : assert (!dut.rd_issue_reg || dut.rd_out_valid_reg);
+      h_issue_clear :
+      assert (!(dut.rd_issue_reg && line_read_reg) || !(line_buffered || line_pending));
+      h_offer_held : assert (!rd_offer_held_reg || dut.rd_issue_reg);
+      h_fence_active : assert (dut.fence_active_reg == fence_running_reg);
+      h_fence_wb : assert (dut.fence_wb_mark_reg == fence_wb_reg);
+      h_fence_pend : assert (dut.fence_pend_mark_reg == fence_pend_reg);
+      h_fence_wb_sent : assert ((fence_wb_reg & ~sent_mask) == '0);
+      h_fence_pend_busy : assert ((fence_pend_reg & ~pend_busy_reg) == '0);
     end
   end
 

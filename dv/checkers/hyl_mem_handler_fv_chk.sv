@@ -1,5 +1,6 @@
 // Bound checker for hyl_mem_handler: reads issue after the writes of their
-// line, the free list tells the truth, and the issued reads stay in limit
+// line, the free list tells the truth, the issued reads stay in limit, and a
+// fence ends only after the writes it waits for
 `include "hyl_defs.vh"
 
 module hyl_mem_handler_fv_chk (
@@ -25,7 +26,9 @@ module hyl_mem_handler_fv_chk (
     input logic [            4:0] m_mem_wr_id,
     input logic [`HYL_LINE_W-1:0] m_mem_wr_line,
     input logic                   s_mem_wresp_valid,
-    input logic [            4:0] s_mem_wresp_id
+    input logic [            4:0] s_mem_wresp_id,
+    input logic                   fence_start,
+    input logic                   fence_done
 );
 
   localparam int WBN = `HYL_WB_ENTRIES;
@@ -72,6 +75,55 @@ module hyl_mem_handler_fv_chk (
       reads_issued <= reads_issued + int'(rd_issue) - int'(rdata_take);
     end
   end
+
+  // Fence: the writes sent or pending after the cycle of the start, followed
+  // into the pending list
+  logic fence_running;
+  logic [WBN-1:0] fence_wb;
+  logic [PEND-1:0] fence_pend;
+
+  always_ff @(posedge clk) begin
+    automatic int written = (wr_take && send_order.size() > 0) ? send_order[0] : -1;
+    automatic logic [WBN-1:0] wb_next;
+    automatic logic [PEND-1:0] pend_next;
+    automatic logic [PEND-1:0] busy_next = pending;
+    if (s_mem_wresp_valid && int'(s_mem_wresp_id) < PEND) busy_next[s_mem_wresp_id] = 1'b0;
+    if (wr_take && int'(m_mem_wr_id) < PEND) busy_next[m_mem_wr_id] = 1'b1;
+    for (int i = 0; i < WBN; i++) begin
+      if (fence_start)
+        wb_next[i] = (wb_send_valid && wb_send_index == i) || (sent[i] && written != i);
+      else wb_next[i] = fence_wb[i] && written != i;
+    end
+    pend_next = (fence_start ? '1 : fence_pend) & busy_next;
+    if (!fence_start && written >= 0 && fence_wb[written] && int'(m_mem_wr_id) < PEND)
+      pend_next[m_mem_wr_id] = 1'b1;
+    if (rst) begin
+      fence_running <= 1'b0;
+      fence_wb <= '0;
+      fence_pend <= '0;
+    end else begin
+      fence_running <= fence_start || (fence_running && !fence_done);
+      fence_wb <= wb_next;
+      fence_pend <= pend_next;
+    end
+  end
+
+  a_fence_done_running :
+  assert property (@(posedge clk) disable iff (rst) fence_done |-> fence_running)
+  else $error("hyl_mem_handler: fence done without a fence running");
+
+  a_fence_done_drained :
+  assert property (@(posedge clk) disable iff (rst) fence_done |-> fence_wb == '0 && fence_pend == '0)
+  else
+    $error(
+        "hyl_mem_handler: fence done with writes %b and pending writes %b outstanding",
+        $sampled(
+            fence_wb
+        ),
+        $sampled(
+            fence_pend
+        )
+    );
 
   logic read_line_written;
 
@@ -137,5 +189,7 @@ bind hyl_mem_handler hyl_mem_handler_fv_chk u_hyl_mem_handler_fv_chk (
     .m_mem_wr_id      (m_mem_wr_id),
     .m_mem_wr_line    (m_mem_wr_line),
     .s_mem_wresp_valid(s_mem_wresp_valid),
-    .s_mem_wresp_id   (s_mem_wresp_id)
+    .s_mem_wresp_id   (s_mem_wresp_id),
+    .fence_start      (fence_start),
+    .fence_done       (fence_done)
 );
