@@ -387,27 +387,43 @@ it, so a line that came from memory and is later written by a core is read
 from the main halves. The flag covers the whole line, so a slot filled from
 memory must be written in full before it is read from the main halves again
 (a snoop response that brings only beat 0 would leave beat 1 stale). The
-slot's users in the tracker always write whole lines.
+slot's users in the tracker always write whole lines, and the buffer's
+checker enforces it. It keeps the pair that holds the newest copy of every
+beat of an entry slot, and ``a_out_rd_newest`` and ``a_arr_rd_newest`` fire
+when a read goes to the other pair. ``tb_data_buffer`` drives every port
+with whole-line writes on both sides of the halves and checks every read
+against a model of the slots. The runner also builds it against a copy of
+the buffer, made by ``dv/unit/data_buffer/copy.py`` in the build folder, in
+which a core write leaves the flag set. That run must fail with the
+checker's message.
 
 The data array and the read data sender meet only on the same half of the
 same pair. The read data sender is not refused either. The tracker holds
 back its match request in a cycle when a data array write is three cycles
 away, because that write could take the read port our beat 0 read needs. A
 poison flag per slot follows the error state of the data in the slot and
-becomes the ``err`` bit of the outgoing beats.
+becomes the ``err`` bit of the outgoing beats. Each flag decodes its own
+writers (memory, core and data array) from their slot numbers, so the
+memory port's registers and the late core grant reach a flag through a few
+gates and never through a multiplexer over all slots.
 
 Memory handler and ports
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``hyl_mem_handler`` takes reads from the tracker's read queue into a
-one-entry stage, with at most 28 outstanding. The staged read is checked
-against writes in progress in every cycle, and is offered to the port once
-it is clear. From then on it stays offered until the port takes it, so a
-write sent later does not take it back. The read data goes straight into the
+one-entry stage, with at most 28 outstanding. The read is checked against
+writes in progress in the cycle it is taken and then in every cycle it
+waits, and the offer to the port is a flop set by a clear check, so
+``m_mem_rd_valid`` leaves the slice straight from a register. The read is
+offered in the cycle after the check and stays offered until the port takes
+it, so a write sent later does not take it back. The line of a writeback
+sent in the cycle of the check comes too late from the tracker to be
+compared, so any send holds the read for one cycle, after which the sent
+entry is compared like the others. The read data goes straight into the
 entry's fill slot, both halves in one cycle and never refused, and the
-tracker hears of it in the next cycle. A read held by a read-after-write
-hazard also holds the reads behind it in the queue. Taking the read before
-the check keeps the tracker's queue output out of the compare logic.
+tracker hears of it in the same cycle, from the port's registers. A read
+held by a read-after-write hazard also holds the reads behind it in the
+queue.
 
 The writeback buffer has eight entries, each in state ``FREE``,
 ``RESERVED`` or ``SENT``. A miss reserves one before it sends any
@@ -422,19 +438,21 @@ victims is limited by memory bandwidth and not by write latency.
 
 The pending list keeps line bits [15:0] only. Two lines of one slice that
 agree there are 4 MiB apart, and a false match only delays an access. A read
-waits while its line matches a sent entry (full address), the send of this
-cycle, or a pending write (partial address). A write waits while its line
-matches a pending write, because AXI does not order writes with different
-IDs.
+waits while its line matches a sent entry (full address) or a pending write
+(partial address), and for one cycle after any send. A write waits while its
+line matches a pending write, because AXI does not order writes with
+different IDs.
 
 Each ``hyl_axi_mem_port`` serves four slices, slices 0 to 3 on port 0. Reads
 and writes are arbitrated round-robin across the slices into two-entry
 queues (AR, AW and W, with AW and W entering together), so the AXI outputs
 come from flops and the readies toward the slices depend only on queue
-occupancy. R comes back through a two-entry queue and B through a register,
-and both are steered by the top two ID bits. The read ID is {slice within the
-port, entry} and the write ID is {slice within the port, pending-write
-index}.
+occupancy. R comes back through an output register with one skid entry
+behind it, and B through a register. Each has one valid flop per slice, set
+from the top two ID bits as the beat is loaded, so every R and B signal
+toward a slice comes straight from a flop. RREADY is the skid entry's empty
+flag. The read ID is {slice within the port, entry} and the write ID is
+{slice within the port, pending-write index}.
 
 Maintenance
 ~~~~~~~~~~~
@@ -1148,6 +1166,38 @@ starts or ends in the data array, the data buffer or the memory handler had
 a slack of +398 ps (inclusive) and +297 ps (non-inclusive). The worst paths
 of the slice (-331 ps and -341 ps) run inside the tag pipeline's bank
 reservations.
+
+The memory read path was then rebuilt so that the read data and the
+write responses leave the memory port from registers, the handler offers its
+read from a flop and the poison flags decode their own writers. We
+synthesized the slice on its own again in both builds, before and after the
+change, with the project's synthesis script and ``syn/hyl_slice.sdc``, which
+gives every slice port 500 ps for the far side. The memory port was
+synthesized on its own with the same constraints. Slacks are at the slow
+corner before any repair.
+
+==========================================  ===================  ===================
+Path or figure                              Before               After
+==========================================  ===================  ===================
+``m_mem_rd_valid`` (slice output)           -226.9 / +93.8       +1,886.2 / +1,886.0
+Handler ``rd_out_valid_reg``                +196.1 / +537.5      +1,843.2 / +1,334.6
+Handler offer flop (now takes the check)    +230.2 / +538.4      +192.0 / +107.9
+Memory read data to a poison flag           +1,128.4 / +1,213.6  +1,534.1 / +1,489.7
+Worst path into a poison flag               +589.9 / +505.7      +855.7 / +937.9
+Handler fence marks                         +396.6 / +285.8      +53.5 / +385.1
+Handler writeback lines                     +327.7 / +457.9      +94.8 / +192.7
+Port R outputs, arrival after the clock     513 ps               107 to 147 ps
+Slice flops                                 7,607 / 7,999        7,584 / 7,976
+==========================================  ===================  ===================
+
+The figures are inclusive / non-inclusive. The saving of 23 flops is seven
+in the handler, which no longer registers the read completion, and 16 in the
+buffer, whose poison flags for the writeback slots are never read and now
+fall away in synthesis. The memory port keeps its count (2,292). The fence
+marks and the writeback lines are loaded from the tracker's send, which
+arrives late and now also holds the read check, so they lost slack without a
+change of their own logic. The slice's worst path is still in the tracker
+(-377.3 ps and -418.0 ps).
 
 Deviations from the plan
 ------------------------

@@ -33,7 +33,7 @@ unit's registers (for example, the credits an agent holds, its queued flits
 and the credits owed to it always add up to the queue depth). The helpers are
 assertions like the others, so they are proved and not assumed. A ``*_cover``
 task shows that the interesting cases are reached, for example a tracked flit
-delivered behind another one, or 28 memory reads outstanding.
+delivered behind another one, or the memory read limit reached.
 
 Sizes
 -----
@@ -52,7 +52,8 @@ hyl_fabric_ingress  DEPTH 2 and 4, WIDTH 4
 hyl_fabric          every upstream class at a queue depth of 2
 hyl_fabric_match    CREDIT_W 6, LATENCY 3, destinations of 4 data credits (8 for
                     progress)
-hyl_mem_handler     as built (8 writeback entries, 24 pending writes, 28 reads)
+hyl_mem_handler     8 writeback entries, 24 pending writes, 28 reads (4 in the
+                    cover task)
 hyl_io_order        4 entries with 2-bit IDs, 8 entries with 3-bit IDs
 hyl_io_bursts       4 bursts, 8-bit IDs
 hyl_io_read         as built
@@ -139,11 +140,17 @@ it is named below, and the others are in the ``*_fv_chk.sv`` checkers.
      - ``a_matched_in_time``
      - ``hyl_fabric_fv_chk.a_matched_in_time``
    * - hyl_mem_handler
-     - A read is neither taken nor issued for a line with a write buffered or
-       pending
+     - A read is neither offered nor issued for a line with a write buffered
+       or pending
      - ``a_read_*_after_write``
      - ``hyl_mem_handler_chk.a_no_read_of_written_line``,
        ``hyl_mem_handler_fv_chk.a_read_issued_after_write``
+   * - hyl_mem_handler
+     - The fence reports done only while it runs and after every write that
+       was sent or pending after its start has its response
+     - ``a_fence_done_*``
+     - ``hyl_mem_handler_fv_chk.a_fence_done_running``,
+       ``a_fence_done_drained``
    * - hyl_mem_handler
      - A second write of a line waits for the first one's response, writes
        leave in send order with a free pending index
@@ -192,7 +199,8 @@ Each harness assumes only what the neighbouring unit promises:
   only for a free buffer slot.
 - The tracker sends and cancels only reserved writeback entries, and sends no
   writeback of a line whose memory read waits in the handler. The memory port
-  answers only reads and writes it has.
+  answers only reads and writes it has. The walker starts a fence only when
+  none is running, and the fence start is otherwise free.
 - The callers of ``hyl_io_order`` release only heads and allocate free
   entries. The write side of the bridge starts line operations of a burst only
   while its data comes in and ends only operations it started.
@@ -215,6 +223,18 @@ load: ``hyl_fabric`` req passed in 412.1 s, ursp in 444.1 s and
 time again (604.3 s) and passed in 181.0 s on a third try. ``hyl_mem_handler`` reach and ``hyl_io_read`` order
 were not run again. The cover tasks show reachability within the depth
 given.
+
+The memory handler's two tasks were run again on their own, after the
+handler's read offer moved to a flop and its harness began to drive the
+maintenance fence. Their lines in the table come from that run, on a
+machine where other simulations ran at the same time. The earlier harness,
+run on the RTL before that change, failed induction in 3 s on
+``a_read_taken_after_write``. That assertion asks the handler to refuse a
+read of a line being written, which it has taken and held in its stage
+since the read check moved behind the stage, so it was replaced by
+``a_read_offered_after_write``. The cover task is built with 4
+reads in place of 28, because 28 reads need at least 56 steps, and the
+limit of 4 is reached at step 8.
 
 ==================  ============  =============================  ===============  ================  =======  =======
 Unit                Task          Properties                     Engine           Kind              Result   Time
@@ -239,8 +259,9 @@ hyl_fabric          req_cover     tracked flit behind another    smtbmc bitwuzla
 hyl_fabric_match    safety        credits, one slice, beats      smtbmc bitwuzla  unbounded, k = 1  timeout  604.2 s
 hyl_fabric_match    progress      go within 19 cycles            smtbmc bitwuzla  unbounded, k = 3  pass     100.0 s
 hyl_fabric_match    reach         back-to-back lines, long wait  smtbmc yices     cover, depth 20   pass     163.5 s
-hyl_mem_handler     safety        ordering, limits, entries      smtbmc bitwuzla  unbounded, k = 1  pass     566.1 s
-hyl_mem_handler     reach         write behind write, 28 reads   smtbmc yices     cover, depth 60   timeout  603.6 s
+hyl_mem_handler     safety        ordering, limits, fence        smtbmc bitwuzla  unbounded, k = 1  pass     33.1 s
+hyl_mem_handler     reach         write behind write, 4 reads,   smtbmc yices     cover, depth 24   pass     7.4 s
+                                  fence waited
 hyl_io_order        e4            head is oldest of its ID       smtbmc bitwuzla  unbounded, k = 1  pass     13.4 s
 hyl_io_order        e8            head is oldest of its ID       smtbmc bitwuzla  unbounded, k = 1  pass     96.9 s
 hyl_io_order        e4_cover      three deep on one ID           smtbmc yices     cover, depth 12   pass     4.9 s
