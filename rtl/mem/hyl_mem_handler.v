@@ -3,11 +3,12 @@
 // Memory reads and the writeback buffer of one slice. A read enters a
 // one-entry stage and waits there while its line is being written (in a sent
 // writeback entry or in the pending-write list), and its data goes straight
-// into the entry's buffer slot. The read is offered to the port from a flop,
-// so its line is checked one cycle ahead of the offer. Sent writebacks leave in send order: the data
-// is read from the buffer and offered to the port in the next cycle, and the
-// offer is repeated until the port takes it. A written line then stays in the
-// pending-write list, by a partial address, until its response returns.
+// into the entry's buffer slot. The offer to the port is a flop, so a read's
+// line is checked one cycle ahead of its offer. Sent writebacks leave in send
+// order: the data is read from the buffer and offered to the port in the next
+// cycle, and the offer is repeated until the port takes it. A written line
+// then stays in the pending-write list, by a partial address, until its
+// response returns.
 module hyl_mem_handler #(
     parameter MAX_READS = `HYL_MAX_MEM_READS
 ) (
