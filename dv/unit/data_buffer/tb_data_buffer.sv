@@ -95,7 +95,9 @@ module tb_data_buffer;
       .mw_rd_data       (mw_rd_data)
   );
 
-  // Model of the slots, written when a write is accepted
+  // Model of the slots, written when a write is accepted. Inputs change just
+  // after a rising edge, and readies and read data are sampled on the falling
+  // edge, away from the rising edge's updates.
   beat_t expect_data[SLOTS][2];
   bit expect_poison[SLOTS];
   bit written[SLOTS];
@@ -120,6 +122,7 @@ module tb_data_buffer;
   // Writers and readers of the memory, core and output ports
 
   task automatic memory_fill(int slot);
+    bit taken;
     beat_t low = random_beat();
     beat_t high = random_beat();
     bit err = chance(10);
@@ -127,7 +130,11 @@ module tb_data_buffer;
     mem_wr_slot  <= SLOT_W'(slot);
     mem_wr_data  <= {high, low};
     mem_wr_err   <= err;
-    do @(posedge clk); while (!mem_wr_ready);
+    do begin
+      @(negedge clk);
+      taken = mem_wr_ready;
+      @(posedge clk);
+    end while (!taken);
     mem_wr_valid <= 1'b0;
     expect_data[slot][0] = low;
     expect_data[slot][1] = high;
@@ -136,12 +143,17 @@ module tb_data_buffer;
   endtask
 
   task automatic core_write(int slot, bit beat);
+    bit taken;
     beat_t value = random_beat();
     core_wr_valid <= 1'b1;
     core_wr_slot  <= SLOT_W'(slot);
     core_wr_beat  <= beat;
     core_wr_data  <= value;
-    do @(posedge clk); while (!core_wr_ready);
+    do begin
+      @(negedge clk);
+      taken = core_wr_ready;
+      @(posedge clk);
+    end while (!taken);
     core_wr_valid <= 1'b0;
     expect_data[slot][beat] = value;
     expect_poison[slot] = 0;
@@ -157,12 +169,17 @@ module tb_data_buffer;
   endtask
 
   task automatic output_read(int slot, bit beat);
+    bit taken;
     out_rd_valid <= 1'b1;
     out_rd_slot  <= SLOT_W'(slot);
     out_rd_beat  <= beat;
-    do @(posedge clk); while (!out_rd_ready);
+    do begin
+      @(negedge clk);
+      taken = out_rd_ready;
+      @(posedge clk);
+    end while (!taken);
     out_rd_valid <= 1'b0;
-    @(posedge clk);
+    @(negedge clk);
     reads_checked++;
     if (!out_rd_data_valid)
       fail($sformatf("output read of slot %0d beat %0d returned nothing", slot, beat));
@@ -172,6 +189,7 @@ module tb_data_buffer;
       fail($sformatf(
            "output read of slot %0d poison %0b, expected %0b", slot, out_rd_err, expect_poison[slot]
            ));
+    @(posedge clk);
   endtask
 
   task automatic output_line(int slot);
@@ -181,15 +199,21 @@ module tb_data_buffer;
 
   // Outgoing writeback slots are read whole by the memory write path
   task automatic writeback_out(int slot);
+    bit taken;
     core_line(slot);
     mw_rd_valid <= 1'b1;
     mw_rd_slot  <= SLOT_W'(slot);
-    do @(posedge clk); while (!mw_rd_ready);
+    do begin
+      @(negedge clk);
+      taken = mw_rd_ready;
+      @(posedge clk);
+    end while (!taken);
     mw_rd_valid <= 1'b0;
-    @(posedge clk);
+    @(negedge clk);
     reads_checked++;
     if (!mw_rd_data_valid || mw_rd_data !== {expect_data[slot][1], expect_data[slot][0]})
       fail($sformatf("memory write read of slot %0d returned stale data", slot));
+    @(posedge clk);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -224,15 +248,17 @@ module tb_data_buffer;
     arr_rd_beat  <= 1'b0;
     @(posedge clk);
     arr_rd_beat <= 1'b1;
-    @(posedge clk);
-    arr_rd_valid <= 1'b0;
+    @(negedge clk);
     reads_checked++;
     if (arr_rd_data !== expected[0])
       fail($sformatf("array read of slot %0d beat 0 returned stale data", slot));
     @(posedge clk);
+    arr_rd_valid <= 1'b0;
+    @(negedge clk);
     reads_checked++;
     if (arr_rd_data !== expected[1])
       fail($sformatf("array read of slot %0d beat 1 returned stale data", slot));
+    @(posedge clk);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -284,6 +310,11 @@ module tb_data_buffer;
         else front_step(front_slot);
         array_step(array_slot);
       join
+
+      // The ports a branch left idle are dropped by that branch in this time
+      // step, so the next step starts one cycle later to keep those updates
+      // apart from its own.
+      @(posedge clk);
     end
 
     repeat (4) @(posedge clk);
