@@ -33,6 +33,7 @@ module hyl_sram_1r1w #(
   localparam ROW_W = ADDR_W > MACRO_ADDR_W ? ADDR_W - MACRO_ADDR_W : 1;
   localparam ROW_DATA_W = COLS * MACRO_WIDTH;
   localparam ROW_SPACE = 1 << ROW_W;
+  localparam READ_ROWS = ROWS > 1 ? ROW_SPACE : 1;
 
   wire [WIDTH-1:0] read_data;
 
@@ -79,9 +80,12 @@ module hyl_sram_1r1w #(
       wire [               ROW_W-1:0] write_row;
       wire [               ROW_W-1:0] read_row;
       wire [          ROW_DATA_W-1:0] write_row_data;
-      wire [ROW_SPACE*ROW_DATA_W-1:0] row_rdata;
+      // The last macro column is wider than the word needs, so its top bits are
+      // never read.
+      // verilator lint_off UNUSEDSIGNAL
+      wire [READ_ROWS*ROW_DATA_W-1:0] row_rdata;
+      // verilator lint_on UNUSEDSIGNAL
       wire [          ROW_DATA_W-1:0] write_mask = {ROW_DATA_W{1'b1}};
-      reg  [               ROW_W-1:0] read_row_reg;
 
       if (ADDR_W > MACRO_ADDR_W) begin : g_deep
         assign macro_waddr = waddr[MACRO_ADDR_W-1:0];
@@ -101,19 +105,25 @@ module hyl_sram_1r1w #(
         assign write_row_data = wdata;
       end
 
-      // Output row select follows the last read
-      always @(posedge clk) begin
-        if (re) begin
-          read_row_reg <= read_row;
-        end
-      end
-
       // Row numbers past the last row read zeros
-      if (ROW_SPACE > ROWS) begin : g_row_space
-        assign row_rdata[ROW_SPACE*ROW_DATA_W-1:ROWS*ROW_DATA_W] = {((ROW_SPACE - ROWS) * ROW_DATA_W) {1'b0}};
+      if (READ_ROWS > ROWS) begin : g_row_space
+        assign row_rdata[READ_ROWS*ROW_DATA_W-1:ROWS*ROW_DATA_W] = {((READ_ROWS - ROWS) * ROW_DATA_W) {1'b0}};
       end
 
-      assign read_data = row_rdata[read_row_reg*ROW_DATA_W+:WIDTH];
+      // Output row select follows the last read. One row needs no select flop.
+      if (ROWS > 1) begin : g_row_select
+        reg [ROW_W-1:0] read_row_reg;
+
+        always @(posedge clk) begin
+          if (re) begin
+            read_row_reg <= read_row;
+          end
+        end
+
+        assign read_data = row_rdata[read_row_reg*ROW_DATA_W+:WIDTH];
+      end else begin : g_one_row
+        assign read_data = row_rdata[WIDTH-1:0];
+      end
 
       genvar r;
       genvar c;

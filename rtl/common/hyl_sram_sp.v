@@ -31,6 +31,7 @@ module hyl_sram_sp #(
   localparam ROW_W = ADDR_W > MACRO_ADDR_W ? ADDR_W - MACRO_ADDR_W : 1;
   localparam ROW_DATA_W = COLS * MACRO_WIDTH;
   localparam ROW_SPACE = 1 << ROW_W;
+  localparam READ_ROWS = ROWS > 1 ? ROW_SPACE : 1;
 
   wire [WIDTH-1:0] read_data;
 
@@ -75,8 +76,11 @@ module hyl_sram_sp #(
       wire [        MACRO_ADDR_W-1:0] macro_addr;
       wire [               ROW_W-1:0] row;
       wire [          ROW_DATA_W-1:0] write_row_data;
-      wire [ROW_SPACE*ROW_DATA_W-1:0] row_rdata;
-      reg  [               ROW_W-1:0] row_reg;
+      // The last macro column is wider than the word needs, so its top bits are
+      // never read.
+      // verilator lint_off UNUSEDSIGNAL
+      wire [READ_ROWS*ROW_DATA_W-1:0] row_rdata;
+      // verilator lint_on UNUSEDSIGNAL
 
       if (ADDR_W > MACRO_ADDR_W) begin : g_deep
         assign macro_addr = addr[MACRO_ADDR_W-1:0];
@@ -92,19 +96,25 @@ module hyl_sram_sp #(
         assign write_row_data = wdata;
       end
 
-      // Output row select follows the last read
-      always @(posedge clk) begin
-        if (ce && !we) begin
-          row_reg <= row;
-        end
-      end
-
       // Row numbers past the last row read zeros
-      if (ROW_SPACE > ROWS) begin : g_row_space
-        assign row_rdata[ROW_SPACE*ROW_DATA_W-1:ROWS*ROW_DATA_W] = {((ROW_SPACE - ROWS) * ROW_DATA_W) {1'b0}};
+      if (READ_ROWS > ROWS) begin : g_row_space
+        assign row_rdata[READ_ROWS*ROW_DATA_W-1:ROWS*ROW_DATA_W] = {((READ_ROWS - ROWS) * ROW_DATA_W) {1'b0}};
       end
 
-      assign read_data = row_rdata[row_reg*ROW_DATA_W+:WIDTH];
+      // Output row select follows the last read. One row needs no select flop.
+      if (ROWS > 1) begin : g_row_select
+        reg [ROW_W-1:0] row_reg;
+
+        always @(posedge clk) begin
+          if (ce && !we) begin
+            row_reg <= row;
+          end
+        end
+
+        assign read_data = row_rdata[row_reg*ROW_DATA_W+:WIDTH];
+      end else begin : g_one_row
+        assign read_data = row_rdata[WIDTH-1:0];
+      end
 
       genvar r;
       genvar c;
