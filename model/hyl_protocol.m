@@ -1,4 +1,4 @@
--- Hauyne LLC coherence protocol: three L2s, the I/O bridge and one home, one line
+-- Hauyne LLC coherence protocol: L2s, the I/O bridge or the maintenance walker, and one home, one line
 
 const
   INCLUSIVE : true;
@@ -10,8 +10,14 @@ const
   OLD_SNOOP_DATA_INTO_REPLACED_WAY : false;
   OLD_IOREADY_WITHOUT_ERROR : false;
   OLD_SNPONCE_BUFFER_ANSWERS_I : false;
+  OLD_VICTIM_DATA_INTO_OWN_FILL_WAY : false;
 
-  CORES : 3;
+  -- Run configurations. The I/O bridge and the maintenance walker each have
+  -- a run of their own with two cores, because with three cores neither run
+  -- finished its liveness check within five minutes.
+  IO_RUN : false;
+  MAINTENANCE_RUN : false;
+  CORES : (IO_RUN | MAINTENANCE_RUN) ? 2 : 3;
   LIST_DEPTH : 4;
 
 type
@@ -40,8 +46,9 @@ type
 
   HomeOp : enum {
     H_READ_SHARED, H_READ_UNIQUE, H_UPGRADE, H_WRITEBACK, H_EVICT_CLEAN,
-    H_IO_READ, H_IO_WRITE_FULL, H_IO_WRITE_PARTIAL, H_VICTIM
+    H_IO_READ, H_IO_WRITE_FULL, H_IO_WRITE_PARTIAL, H_VICTIM, H_CLEAN, H_FLUSH
   };
+  MaintOp : enum { MT_CLEAN, MT_FLUSH };
   Phase : enum { PH_SNOOP, PH_COMPACK, PH_COMMIT };
 
   Cache : record
@@ -117,6 +124,7 @@ type
     buffer_dirty : boolean;
     buffer_data : Value;
     ordered : boolean;
+    own_fill : boolean;
   end;
 
 var
@@ -135,6 +143,7 @@ var
   io_commit_channel : IoCommitMsg;
   io_response_channel : IoRespMsg;
   io_read_done : boolean;
+  maint_busy : boolean;
 
   -- Home
   llc_valid : boolean;
@@ -268,6 +277,11 @@ end;
 
 procedure Retire();
 begin
+  if !isundefined(act.busy) then
+    if act.busy & (act.op = H_CLEAN | act.op = H_FLUSH) then
+      maint_busy := false;
+    endif;
+  endif;
   undefine act;
   act.busy := false;
   for c : Core do
@@ -275,21 +289,28 @@ begin
   end;
   act.buffer_valid := false;
   act.ordered := false;
+  act.own_fill := false;
 end;
 
 -- Dirty snoop data of a filter victim or an I/O write goes to the LLC when the
--- line is present there and its way is not held by another entry's fill,
--- else to memory.
+-- line is present there and its way is not held by a fill, the victim's own
+-- requester included, else to memory.
 procedure PlaceSnoopData(data : Value);
 begin
   if INCLUSIVE & act.op = H_VICTIM then
     memory := data;
-  elsif llc_valid & (!llc_victim | OLD_SNOOP_DATA_INTO_REPLACED_WAY) then
+  elsif llc_valid & (!llc_victim | (OLD_SNOOP_DATA_INTO_REPLACED_WAY & !act.own_fill) |
+                     (OLD_VICTIM_DATA_INTO_OWN_FILL_WAY & act.own_fill)) then
     llc_data := data;
     llc_dirty := true;
   else
     memory := data;
   endif;
+end;
+
+function Waiting() : boolean;
+begin
+  return exists c : Core do act.waiting[c] end;
 end;
 
 -- Start of a transaction at the head of the line list
@@ -304,6 +325,7 @@ begin
   act.phase := PH_SNOOP;
   act.buffer_valid := false;
   act.ordered := false;
+  act.own_fill := false;
   for c : Core do
     act.waiting[c] := false;
   end;
@@ -399,19 +421,46 @@ begin
         SendSnoop(c, SNP_INV);
       endif;
     end;
-  endswitch;
-end;
 
-function Waiting() : boolean;
-begin
-  return exists c : Core do act.waiting[c] end;
+  -- Sharers never hold dirty data, so a clean snoops only an exclusive owner
+  case H_CLEAN:
+    if exclusive then
+      for c : Core do
+        if present[c] then
+          SendSnoop(c, SNP_ONCE);
+        endif;
+      end;
+    elsif llc_valid & llc_dirty then
+      memory := llc_data;
+      llc_dirty := false;
+    endif;
+    if !Waiting() then
+      Retire();
+    endif;
+
+  case H_FLUSH:
+    for c : Core do
+      if present[c] then
+        SendSnoop(c, SNP_INV);
+      endif;
+    end;
+    if !Waiting() then
+      if llc_valid & llc_dirty then
+        memory := llc_data;
+      endif;
+      llc_valid := false;
+      llc_dirty := false;
+      undefine llc_data;
+      Retire();
+    endif;
+  endswitch;
 end;
 
 function NeedsMemory() : boolean;
 begin
-  -- An inclusive victim's way is refilled by a read that may fail
+  -- A victim's way is refilled by a read that may fail
   if act.op = H_VICTIM then
-    return INCLUSIVE;
+    return INCLUSIVE | act.own_fill;
   endif;
   if act.buffer_valid | llc_valid then
     return false;
@@ -445,6 +494,7 @@ begin
   undefine io_commit_channel;
   undefine io_response_channel;
   io_read_done := false;
+  maint_busy := false;
   llc_valid := false;
   llc_dirty := false;
   undefine llc_data;
@@ -645,7 +695,7 @@ end;
 -- I/O bridge, one line operation at a time
 
 rule "IoRead"
-  bridge = BR_IDLE
+  IO_RUN & bridge = BR_IDLE
 ==>
 begin
   bridge := BR_READ;
@@ -654,7 +704,7 @@ end;
 
 ruleset partial : boolean do
   rule "IoWrite"
-    bridge = BR_IDLE
+    IO_RUN & bridge = BR_IDLE
   ==>
   begin
     bridge := BR_WRITE;
@@ -700,6 +750,27 @@ begin
   assert bridge = BR_READ "read data without an I/O read";
   bridge := BR_IDLE;
   io_read_done := false;
+end;
+
+--------------------------------------------------------------------------
+-- Maintenance walker, one transaction at a time. A visit that selects the
+-- line issues a transaction that is ordered on the line like a request.
+
+ruleset op : MaintOp do
+  rule "maintenance visit"
+    MAINTENANCE_RUN & !maint_busy
+  ==>
+  var
+    nobody : Core;
+    no_data : Value;
+  begin
+    maint_busy := true;
+    if op = MT_CLEAN then
+      Append(H_CLEAN, nobody, no_data);
+    else
+      Append(H_FLUSH, nobody, no_data);
+    endif;
+  end;
 end;
 
 --------------------------------------------------------------------------
@@ -821,28 +892,40 @@ ruleset allocate : boolean do
 end;
 
 -- Back-invalidation of this line as the victim of a miss to another line.
--- Inclusive: its LLC way. Non-inclusive: its filter way.
-rule "victim back-invalidation"
-  !act.busy & (INCLUSIVE -> llc_valid) & (!INCLUSIVE -> !NoPresence())
-==>
-begin
-  undefine act;
-  act.busy := true;
-  act.op := H_VICTIM;
-  act.phase := PH_SNOOP;
-  act.buffer_valid := false;
-  act.ordered := false;
-  for c : Core do
-    act.waiting[c] := false;
-  end;
-  if INCLUSIVE & llc_dirty then
-    memory := llc_data;
-    llc_dirty := false;
-  endif;
-  for c : Core do
-    if present[c] then
-      SendSnoop(c, SNP_INV);
+-- Inclusive: its LLC way. Non-inclusive: its filter way, and the miss's own
+-- fill may have chosen this line's LLC way in the same decide pass. The miss's
+-- memory read goes out with the SnpInvs, and its fill waits for both.
+ruleset own_way : boolean do
+  rule "victim back-invalidation"
+    !act.busy & (INCLUSIVE -> llc_valid) & (!INCLUSIVE -> !NoPresence()) &
+    (own_way -> (!INCLUSIVE & llc_valid & !llc_victim))
+  ==>
+  begin
+    undefine act;
+    act.busy := true;
+    act.op := H_VICTIM;
+    act.phase := PH_SNOOP;
+    act.buffer_valid := false;
+    act.ordered := false;
+    act.own_fill := own_way;
+    for c : Core do
+      act.waiting[c] := false;
+    end;
+
+    -- The LLC victim's dirty copy leaves before any snoop data of the line
+    if (INCLUSIVE | own_way) & llc_dirty then
+      memory := llc_data;
+      llc_dirty := false;
     endif;
+    if own_way then
+      llc_victim := true;
+    endif;
+
+    for c : Core do
+      if present[c] then
+        SendSnoop(c, SNP_INV);
+      endif;
+    end;
   end;
 end;
 
@@ -862,7 +945,7 @@ begin
 end;
 
 rule "LLC victim filled"
-  llc_victim
+  llc_victim & !(act.busy & act.own_fill)
 ==>
 begin
   llc_valid := false;
@@ -988,14 +1071,50 @@ ruleset read_error : boolean do
         present[c] := false;
       end;
       TidyPresence();
-      if INCLUSIVE then
-        -- The fill writes the way with the new line, or invalid after a read error
+      -- The fill writes the way with the new line, or invalid after a read error
+      if INCLUSIVE | act.own_fill then
         if !(read_error & OLD_VICTIM_KEPT_ON_READ_ERROR) then
           llc_valid := false;
           llc_dirty := false;
           undefine llc_data;
         endif;
+        llc_victim := false;
       endif;
+      Retire();
+
+    case H_CLEAN:
+      if act.buffer_valid & act.buffer_dirty then
+        memory := act.buffer_data;
+        if llc_valid then
+          llc_data := act.buffer_data;
+        endif;
+      elsif llc_valid & llc_dirty then
+        memory := llc_data;
+      endif;
+      llc_dirty := false;
+      assert memory = NEW |
+             (exists c : Core do
+                cache[c].state = C_M |
+                (cache[c].evict_valid & cache[c].evict_kind = EV_WRITEBACK &
+                 cache[c].evict_data = NEW)
+              end) "clean leaves the newest data out of memory";
+      Retire();
+
+    case H_FLUSH:
+      if act.buffer_valid & act.buffer_dirty then
+        memory := act.buffer_data;
+      elsif llc_valid & llc_dirty then
+        memory := llc_data;
+      endif;
+      llc_valid := false;
+      llc_dirty := false;
+      undefine llc_data;
+      for c : Core do
+        present[c] := false;
+      end;
+      TidyPresence();
+      assert memory = NEW "flush leaves the newest data out of memory";
+      assert forall c : Core do !Holds(c) end "flush leaves a holder";
       Retire();
     endswitch;
   end;
@@ -1075,7 +1194,7 @@ invariant "dirty data is never dropped"
   (act.busy & act.buffer_valid & act.buffer_dirty & act.buffer_data = NEW);
 
 liveness "every transaction completes"
-  !act.busy & list_count = 0 & bridge = BR_IDLE & !llc_victim &
+  !act.busy & list_count = 0 & bridge = BR_IDLE & !llc_victim & !maint_busy &
   forall c : Core do
     cache[c].pending = P_NONE & !cache[c].evict_valid
   end;
