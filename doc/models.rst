@@ -1,18 +1,19 @@
 Protocol and pipeline models
 ============================
 
-We checked the coherence protocol and the tag pipeline with two Murphi models
-before trusting their RTL. Both are run by rumur, at the smallest size at
-which requests collide, and ``make model`` runs each of them in both builds.
-A run fails on any invariant or assertion violation, on a message that a state
-does not expect, on a deadlock and on running past five minutes.
+We checked the coherence protocol, the core link's credits and the tag
+pipeline with three Murphi models before trusting their RTL. All are run by
+rumur, at the smallest size at which requests collide, and ``make model`` runs
+each of them in both builds. A run fails on any invariant or assertion
+violation, on a message that a state does not expect, on a deadlock and on
+running past five minutes.
 
 Message model
 -------------
 
-``model/hyl_protocol.m`` holds three L2 caches, the I/O bridge and one home
-slice, all working on one line. The constant ``INCLUSIVE`` selects the build.
-Each message class has its own channel per agent (request, response, snoop
+``model/hyl_protocol.m`` holds three L2 caches and one home slice, all
+working on one line, and the I/O bridge or the maintenance walker in runs of
+their own. The constant ``INCLUSIVE`` selects the build. Each message class has its own channel per agent (request, response, snoop
 response, snoop, downstream response, read data, and the bridge's request,
 commit and response channels). Every channel slot is asserted empty before a
 send, which also shows that one line never needs more than one message per
@@ -30,14 +31,40 @@ noisily (EvictClean, WriteBack). An L2 answers a snoop from its writeback
 buffer copy when the line is there. The bridge issues I/O reads, full writes
 and partial writes, one line operation at a time.
 
-The line can also be chosen as a victim by a miss to another line of its set:
+The line can also be chosen as a victim by a miss to another line of its set.
+That miss sends its memory read in the same step as the SnpInvs, and its fill
+waits for the last snoop response:
 
 - Inclusive build: the LLC way is back-invalidated with SnpInv, dirty data
   goes to memory, and the fill writes the way with the other line or, after a
   failed memory read, as invalid.
-- Non-inclusive build: the filter entry is back-invalidated with SnpInv, and
-  separately the LLC way can be taken by another line's fill, which keeps it
-  valid and locked from the victim read until the fill.
+- Non-inclusive build: the filter entry is back-invalidated with SnpInv. The
+  same miss may also have picked the line's own LLC way for its fill. Then a
+  dirty LLC copy goes to memory at once, the snoop data goes to memory too,
+  and the fill writes the way with the other line or, after a failed read, as
+  invalid. Otherwise the snoop data goes into the line's LLC way when the
+  line is present there, and to memory when it is not. Separately,
+  the LLC way can be taken by another line's fill, which keeps it valid and
+  locked from the victim read until the fill.
+
+The maintenance walker issues one clean or flush at a time. Each is appended
+to the line's list like a request and acts by the maintenance transaction
+table of the specification on the state it finds when it starts. The walk
+itself (visits, repeated visits to locked ways, the tracker reservation) is
+not modeled, so a transaction can arrive at any point of the traffic.
+
+The model is run in three configurations per build. Every run has the core
+traffic and the back-invalidations, and two of them add an agent with fewer
+cores, because with three cores neither of them finished within five
+minutes:
+
+===============  =====  ===================================================
+Run              Cores  Added agent
+===============  =====  ===================================================
+(base)           3      none
+``io``           2      the I/O bridge
+``maintenance``  2      the maintenance walker
+===============  =====  ===================================================
 
 Memory reads can fail at every point where the home reads memory. Data is
 tracked against the last write in coherence order. Each copy (caches,
@@ -55,12 +82,54 @@ Presence covers every holder           every L2 in S, E, F or M has its bit set,
 Inclusion (inclusive build)            a non-empty vector means an LLC copy
 Dirty data is never dropped            the newest version is in memory, a dirty
                                        LLC line, an M line or a dirty copy in flight
+Clean and flush                        when a flush retires, memory holds the
+                                       newest version and no L2 holds the line.
+                                       When a clean retires, the LLC copy is
+                                       clean and memory holds the newest version,
+                                       unless the owner wrote after its SnpOnce
+                                       answer
 Every load sees the last write         every valid L2 copy is the newest version,
                                        and an I/O read returns it
 Clean LLC copy                         equals memory, except in a way being replaced
 No deadlock                            from every state all transactions can finish
                                        (liveness), and no state without a successor
 =====================================  ==========================================
+
+Credit model
+------------
+
+A deadlock between read data and evictions needs two lines and full
+buffers, which the message model does not have. ``model/hyl_credits.m``
+therefore holds two L2 caches, one home slice and two lines, and keeps only
+what decides whether messages can move. Every channel has one slot per class
+and core, shared by both lines, so a message waits whenever its sender has no
+credit. The home keeps a list and one active transaction per line, and sends
+snoops, read data and WbAck only when the core's slot is free.
+
+Each L2 has one way for the two lines and one reply buffer. It follows the
+L2 rules of the specification. A request is sent only while the reply buffer
+is free and no other request is outstanding, and read data is always taken
+into the reply buffer, acknowledged with CompAck at once, and moved into the
+way once the way is free. A line in the reply buffer counts as held, so a
+snoop finds it there. An L2 has at most one eviction outstanding until its
+WbAck and requests no line whose eviction is unacknowledged. Clean lines
+leave with EvictClean only, so every eviction needs a credit.
+
+The home serves ReadShared (SnpShared to an exclusive owner), ReadUnique
+(SnpUnique to every other holder), WriteBack and EvictClean, and can
+back-invalidate a line with SnpInv as the victim of another line's miss. In
+the inclusive build any line can be the victim, and in the non-inclusive build
+only a line with holders (a filter entry). The builds differ in nothing
+else here.
+
+Traffic comes in rounds of two requests per core and one back-invalidation,
+and each round starts from reset once every transaction has retired, every
+eviction has its WbAck and every reply buffer is empty. A state in which
+nothing can move is therefore a deadlock, and rumur's stuttering check
+reports it. The model checks one writer or many readers, presence covering
+every holder, the E or M holder being the recorded owner, and at most one
+line per way besides the reply buffer. It tracks no data values, since the
+message model checks data.
 
 Pipeline model
 --------------
@@ -135,26 +204,36 @@ Results
 -------
 
 The counts and times below were measured by ``make model`` on two threads,
-on a machine shared with other jobs. The message model's liveness check takes
-most of its time.
+with two runs at a time, on a machine heavily loaded by other jobs. The
+pipeline runs took 24 s and 25 s in an earlier measurement on a quieter
+machine. The whole of ``make model`` took 474 s. The message model spends
+about half of its time in the liveness check.
 
-=================================  ============  ========
-Run                                States        Time (s)
-=================================  ============  ========
-Message model, inclusive           1,862,678     75
-Message model, non-inclusive       4,162,944     196
-Pipeline model, inclusive          375,820       24
-Pipeline model, non-inclusive      342,500       25
-=================================  ============  ========
+==============================================  ============  ========
+Run                                             States        Time (s)
+==============================================  ============  ========
+Message model, inclusive                        116,943       25
+Message model, non-inclusive                    299,157       51
+Message model with I/O, inclusive               88,955        11
+Message model with I/O, non-inclusive           207,477       20
+Message model with maintenance, inclusive       45,935        4
+Message model with maintenance, non-inclusive   103,221       5
+Credit model, inclusive                         620,502       47
+Credit model, non-inclusive                     547,346       56
+Pipeline model, inclusive                       375,820       155
+Pipeline model, non-inclusive                   342,500       152
+==============================================  ============  ========
 
 ``make -C model old`` replays every superseded rule and expects the models to
-fail. Each of those runs is a counterexample below.
+fail. Each of its twelve runs failed as expected, in 311 s in all, and each
+is a counterexample below.
 
 Counterexamples
 ---------------
 
 Each counterexample is kept as a constant in its model (set to true to
-replay it) and as a directed top-level test case in ``dv/tests/cases``.
+replay it) and, where the last column names one, as a directed top-level test
+case in ``dv/tests/cases``.
 
 .. list-table::
    :header-rows: 1
@@ -168,8 +247,7 @@ replay it) and as a directed top-level test case in ``dv/tests/cases``.
      - A gets E, stores and sends WriteBack. The line is back-invalidated as a
        victim, and A answers SnpInv from its writeback buffer without the dirty
        flag. The home places no data and drops the WriteBack as stale, so the
-       newest data is lost. In the inclusive run an I/O read then returns old
-       data.
+       newest data is lost.
      - Snoop data from a writeback buffer carries the dirty flag.
      - ``model_wb_buffer_dirty_flag``
    * - ``OLD_SNPONCE_CHANGES_PRESENCE`` (inclusive)
@@ -196,7 +274,27 @@ replay it) and as a directed top-level test case in ``dv/tests/cases``.
        data is written into that way, and the fill overwrites it.
      - The filter victim locks the line's LLC way until its data is placed. If
        a fill already holds that way, the data goes to memory.
-     - ``model_filter_victim_replaced_way``
+     - ``model_filter_victim_replaced_way`` (its second run)
+   * - ``OLD_VICTIM_DATA_INTO_OWN_FILL_WAY`` (non-inclusive)
+     - A reads the line with ReadUnique, the LLC fills it clean, and A
+       stores. A miss to another line takes the line's filter entry as its
+       victim and the line's LLC way for its own fill, and sends its memory
+       read with the SnpInv. A answers with dirty data, which is written into
+       the LLC way, and the miss's fill then overwrites it.
+     - The victim's dirty data goes to memory whenever a fill holds the
+       line's LLC way, the requester's own fill included.
+     - ``model_filter_victim_replaced_way`` (its first run)
+   * - ``OLD_READ_DATA_WAITS_FOR_EVICTION`` (credit model, inclusive)
+     - A and B read lines X and Y, and A stores to X. A asks for Y with
+       ReadUnique and evicts X with WriteBack. X is back-invalidated and A
+       answers from its writeback buffer. B stores to Y, evicts Y with
+       WriteBack and asks for X with ReadShared. The home grants Y to A and X
+       to B. Neither L2 takes its read data, since each waits for the WbAck
+       of its eviction, and each WriteBack waits in its line's list behind
+       the other core's unacknowledged grant.
+     - An L2 reserves its reply buffer before it requests, takes read data
+       without waiting for an eviction, and sends CompAck at once.
+     - none
    * - ``OLD_IOREADY_WITHOUT_ERROR`` (both builds)
      - A partial I/O write misses, its memory read fails, and the line comes
        back without an error flag. The bridge merges and commits garbage.
@@ -232,7 +330,7 @@ ReadUnique, so the Upgrade row keeps it.
 Decisions
 ---------
 
-These rules were not fixed by the plan and are taken by both models. The
+These rules were not fixed by the plan and are taken by the models. The
 specification states them.
 
 - The requester's own bit is dropped from presence for every request except
@@ -251,6 +349,27 @@ specification states them.
 - Dirty data returned to a back-invalidation of an inclusive LLC victim goes
   to memory through the reserved writeback buffer entry, never into the
   victim's own way.
+- In the non-inclusive build, when a miss picks its filter victim's own LLC
+  way for its fill and that copy is dirty, the LLC copy is written to memory
+  first, and the victim's snoop data is written after it. The second write of
+  the line waits for the first one's response.
+- A failed memory read of a miss with a filter victim still completes the
+  back-invalidation. The filter entry is freed, the victim's dirty data is
+  placed as without the error, and the fill writes its way invalid.
+- A maintenance transaction waits, like a request, while its line's LLC way
+  is locked by another line's fill or by a back-invalidation.
+- A clean is ordered at the owner's SnpOnce answer. A store that the owner
+  makes after answering is later in coherence order and need not reach memory.
+  An M owner keeps M, the LLC copy (when present) takes the owner's data and is
+  left clean, and the owner's later WriteBack is accepted as the owner's.
+- A flush is ordered after the last answer to its SnpInvs. Requests behind
+  it in the line's list find no holder and no LLC copy.
+- A line that an L2 has taken into its reply buffer and acknowledged is held
+  by that L2 as far as snoops go, before it is installed in a way.
+- The home sends snoops, read data and WbAck only when the core has a credit
+  in that class, and a transaction waits for the credit while it stays the
+  line's active transaction. Snoops for different lines to one core leave in
+  any order.
 - A pass in flight uses the class mask it saw at arbitration.
 - A grant to an entry that waited for a resource wakes the entries parked
   behind it on that set.
@@ -259,11 +378,23 @@ What the models leave out
 -------------------------
 
 The message model has one line, so it cannot show a fault that needs two
-lines or full buffers. It leaves out credits and buffer depths (so the
-deadlock between read data and evictions is excluded by rule 1 of the L2
-rules and not checked), the separate data channel (data travels with its
-header), the bridge's CompAck after an I/O read, ECC errors, memory write
-errors, maintenance operations, and more than one I/O operation at a time.
+lines or full buffers. It leaves out credits and buffer depths, the separate
+data channel (data travels with its header), the bridge's CompAck after an
+I/O read, ECC errors, memory write errors, and more than one I/O operation
+at a time. The I/O bridge and the maintenance walker are never in one run,
+and the runs that have them have two cores. With the I/O bridge and three
+cores, the non-inclusive run took 281 s on the shared machine even without
+the parallel memory read, which left no room. The walk of a maintenance operation is left out, and a clean or flush
+is one transaction on the line.
+
+The credit model leaves out data values, the F state, Upgrade, the I/O
+bridge, maintenance, memory read errors and the LLC contents. Each channel
+has one credit per core, which is the smallest depth, and an L2 has one way
+and one reply buffer. Rounds have two requests per core and one
+back-invalidation. With two lines it shows the deadlock of the superseded L2
+rule, and it does not show deadlocks that need three or more lines. An L2
+that sends requests without reserving its reply buffer, but takes read data
+once its eviction has left, was also run at this size and did not deadlock.
 
 The pipeline model has one tag bank and one data bank instead of four, no
 replacement policy (any candidate may be the victim), one memory read slot
