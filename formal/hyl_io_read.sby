@@ -28,6 +28,7 @@ hyl_io_read_fv.sv
 ../rtl/io/hyl_io_credit.v
 ../rtl/io/hyl_io_read.v
 ../rtl/include/hyl_defs.vh
+../rtl/include/hyl_sram_macros.vh
 ../dv/sram_models/fakeregfile_128x64.v
 ../dv/sram_models/fakeregfile_32x46.v
 ../dv/sram_models/fakeregfile_64x64.v

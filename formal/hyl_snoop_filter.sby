@@ -25,3 +25,4 @@ hyl_snoop_filter_fv.sv
 ../rtl/common/hyl_sram_sp.v
 ../rtl/slice/hyl_snoop_filter.v
 ../rtl/include/hyl_defs.vh
+../rtl/include/hyl_sram_macros.vh
