@@ -1,4 +1,4 @@
-# Formal proofs: every task of every .sby file in this folder, one line each
+# Formal proofs: every task of every .sby file in this folder, or a subset, one line each
 
 BUILD_DIR ?= ../build/formal
 SBY ?= sby
@@ -10,16 +10,36 @@ SBY_FILES := $(sort $(wildcard *.sby))
 
 # A .sby file without tasks would be skipped without a word, so it is an error
 tasks_of = $(or $(shell $(SBY) --dumptasks $(1) 2>/dev/null),$(error no tasks found in $(1), or $(SBY) failed))
-TASKS := $(foreach file,$(SBY_FILES),$(addprefix $(basename $(file))@,$(call tasks_of,$(file))))
+ALL_TASKS := $(foreach file,$(SBY_FILES),$(addprefix $(basename $(file))@,$(call tasks_of,$(file))))
+
+# The quick run: every unit at its smaller sizes, one fabric class, the
+# read-data bound and the cheap covers, in under five minutes with one job
+QUICK_TASKS := hyl_fifo@depth1 hyl_fifo@depth2 hyl_fifo@depth3 hyl_fifo@depth4 hyl_fifo@depth8 \
+	hyl_rr_arb@n4 hyl_rr_arb@n9 hyl_rr_arb@n16 hyl_rr_arb@n9_cover \
+	hyl_fabric_ingress@depth2 hyl_fabric_ingress@depth4 hyl_fabric_ingress@depth4_cover \
+	hyl_fabric@srsp hyl_fabric_match@progress \
+	hyl_io_order@e4 hyl_io_order@e8 hyl_io_order@e4_cover hyl_io_bursts@b4 hyl_io_bursts@b4_cover \
+	hyl_io_read@order_cover hyl_snoop_filter@set3 hyl_snoop_filter@set4 hyl_snoop_filter@set3_cover
+
+# A subset by name: make FORMAL_TASKS="hyl_fifo@depth1 hyl_rr_arb@n4"
+FORMAL_TASKS ?= $(ALL_TASKS)
+UNKNOWN_TASKS := $(filter-out $(ALL_TASKS),$(FORMAL_TASKS))
+ifneq ($(UNKNOWN_TASKS),)
+$(error no such task: $(UNKNOWN_TASKS))
+endif
+TASKS := $(FORMAL_TASKS)
 RESULTS := $(addprefix $(BUILD_DIR)/,$(addsuffix .result,$(TASKS)))
 
-.PHONY: all clean FORCE
+.PHONY: all quick clean FORCE
 
 all: $(RESULTS)
 	@test -n "$(RESULTS)" || { echo "formal: no proofs found"; exit 1; }
 	@cat $(RESULTS)
 	@echo "formal: $$(cat $(RESULTS) | grep -c '^PASS ') of $(words $(RESULTS)) passed"
 	@! grep -L '^PASS ' $(RESULTS) | grep -q .
+
+quick:
+	@$(MAKE) --no-print-directory FORMAL_TASKS="$(QUICK_TASKS)" all
 
 # A task that fails still writes its line, so the others run on
 $(BUILD_DIR)/%.result: FORCE
