@@ -778,6 +778,16 @@ once, so a narrow beat needs no read-modify-write. The bridge sinks each
 downstream flit in the cycle it arrives, and it keeps AWREADY, WREADY and
 ARREADY low until the fabric returns its first request credit.
 
+The bridge returns each downstream credit in the cycle after its flit. It
+offers four response credits and eight data credits. Every line operation
+owns its slot's data rows before its request goes out, so the data credits
+limit only how fast lines can come, not how many. Eight is what the match
+needs to keep two in hand while lines for the bridge come every two cycles,
+because the credits of a line are back eight cycles after its match. A line
+waiting for the bridge then gets the read-data bound like one waiting for a
+core. With four, the match would run out after two lines and a third line
+could wait past the bound.
+
 APB register block
 ------------------
 

@@ -152,9 +152,10 @@ the request, where NA is the number of agents (nine: eight cores and the I/O
 bridge), so within 18 cycles, and beat 0 reaches the core port five cycles
 after the line is taken. The bound holds while the block holds at least two
 data credits of the destination in every cycle of the wait, except the cycle
-right after another line was taken for it. A core that offers eight data
-credits and returns each in the cycle after its beat always meets that
-condition.
+right after another line was taken for it. To meet that condition at full
+rate, an agent must offer at least eight data credits and return each one in
+the cycle after its beat. Every core must do so to be given the bound, and
+the I/O bridge does.
 
 Flit formats
 ~~~~~~~~~~~~

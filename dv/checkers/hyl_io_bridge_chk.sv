@@ -10,7 +10,7 @@ module hyl_io_bridge_chk #(
     parameter int SRSP_DEPTH = 4,
     parameter int UDAT_DEPTH = 4,
     parameter int DRSP_DEPTH = 4,
-    parameter int DDAT_DEPTH = 4
+    parameter int DDAT_DEPTH = 8
 ) (
     input logic                        clk,
     input logic                        rst,

@@ -68,9 +68,10 @@ module hyl_io_bridge (
     output wire                   s_ddat_credit
 );
 
-  localparam DOWN_DEPTH_W = 3;
-  localparam [DOWN_DEPTH_W-1:0] DRSP_DEPTH = 3'd4;
-  localparam [DOWN_DEPTH_W-1:0] DDAT_DEPTH = 3'd4;
+  localparam DRSP_DEPTH_W = 3;
+  localparam DDAT_DEPTH_W = 4;
+  localparam [DRSP_DEPTH_W-1:0] DRSP_DEPTH = 3'd4;
+  localparam [DDAT_DEPTH_W-1:0] DDAT_DEPTH = 4'd8;
   localparam REQ_CREDIT_W = 3;
   localparam TXID_WRITE_BIT = 4;
 
@@ -217,21 +218,24 @@ module hyl_io_bridge (
   // ---------------------------------------------------------------------------
   // Downstream credits: the whole depth after reset, then one per flit
 
-  reg [DOWN_DEPTH_W-1:0] drsp_owed_reg;
-  reg [DOWN_DEPTH_W-1:0] ddat_owed_reg;
+  // Eight data credits, each back in the cycle after its beat, keep two in
+  // the match whenever a line could be taken for the bridge. With fewer, a
+  // line waiting for the bridge could miss the read-data bound.
+  reg [DRSP_DEPTH_W-1:0] drsp_owed_reg;
+  reg [DDAT_DEPTH_W-1:0] ddat_owed_reg;
 
-  wire drsp_return = (drsp_owed_reg != {DOWN_DEPTH_W{1'b0}}) && !rst;
-  wire ddat_return = (ddat_owed_reg != {DOWN_DEPTH_W{1'b0}}) && !rst;
+  wire drsp_return = (drsp_owed_reg != {DRSP_DEPTH_W{1'b0}}) && !rst;
+  wire ddat_return = (ddat_owed_reg != {DDAT_DEPTH_W{1'b0}}) && !rst;
 
   always @(posedge clk) begin
     if (rst) begin
       drsp_owed_reg <= DRSP_DEPTH;
       ddat_owed_reg <= DDAT_DEPTH;
     end else begin
-      drsp_owed_reg <= drsp_owed_reg + {{(DOWN_DEPTH_W - 1) {1'b0}}, s_drsp_valid} -
-          {{(DOWN_DEPTH_W - 1) {1'b0}}, drsp_return};
-      ddat_owed_reg <= ddat_owed_reg + {{(DOWN_DEPTH_W - 1) {1'b0}}, s_ddat_valid} -
-          {{(DOWN_DEPTH_W - 1) {1'b0}}, ddat_return};
+      drsp_owed_reg <= drsp_owed_reg + {{(DRSP_DEPTH_W - 1) {1'b0}}, s_drsp_valid} -
+          {{(DRSP_DEPTH_W - 1) {1'b0}}, drsp_return};
+      ddat_owed_reg <= ddat_owed_reg + {{(DDAT_DEPTH_W - 1) {1'b0}}, s_ddat_valid} -
+          {{(DDAT_DEPTH_W - 1) {1'b0}}, ddat_return};
     end
   end
 
