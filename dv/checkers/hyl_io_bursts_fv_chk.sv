@@ -75,6 +75,14 @@ module hyl_io_bursts_fv_chk #(
       s_io_bvalid |-> member[b_entry] && s_io_bid == member_id[b_entry])
   else $error("hyl_io_bursts: B with ID %h for no burst of that ID", $sampled(s_io_bid));
 
+  a_free_entry :
+  assert property (@(posedge clk) disable iff (rst) free_valid == !(&member))
+  else $error("hyl_io_bursts: free_valid %b, bursts %b", $sampled(free_valid), $sampled(member));
+
+  a_free_index :
+  assert property (@(posedge clk) disable iff (rst) free_valid |-> !member[free_index])
+  else $error("hyl_io_bursts: free entry %0d is in use", $sampled(free_index));
+
   a_b_after_done :
   assert property (@(posedge clk) disable iff (rst)
       s_io_bvalid |-> data_done[b_entry] && open[b_entry] == 0)

@@ -59,6 +59,22 @@ module hyl_io_order_fv_chk #(
         )
     );
 
+  for (genvar e = 0; e < ENTRIES; e++) begin : g_entry
+    a_id :
+    assert property (@(posedge clk) disable iff (rst) member[e] |-> ids[e*ID_W+:ID_W] == member_id[e])
+    else
+      $error(
+          "hyl_io_order: entry %0d has ID %h, joined with %h",
+          e,
+          $sampled(
+              ids[e*ID_W+:ID_W]
+          ),
+          $sampled(
+              member_id[e]
+          )
+      );
+  end
+
   a_head_is_oldest :
   assert property (@(posedge clk) disable iff (rst) head == oldest)
   else $error("hyl_io_order: heads %b, oldest per ID %b (%m)", $sampled(head), $sampled(oldest));

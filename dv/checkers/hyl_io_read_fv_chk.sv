@@ -78,6 +78,11 @@ module hyl_io_read_fv_chk (
         ) + 1
     );
 
+  // The burst queue's 16 entries, the walker and the R register
+  a_bursts_in_flight :
+  assert property (@(posedge clk) disable iff (rst) bursts.size() <= 18)
+  else $error("hyl_io_read: %0d bursts taken and not answered", $sampled(bursts.size()));
+
 endmodule
 
 bind hyl_io_read hyl_io_read_fv_chk u_hyl_io_read_fv_chk (

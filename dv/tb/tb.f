@@ -35,3 +35,5 @@ dv/checkers/hyl_mem_handler_fv_chk.sv
 dv/checkers/hyl_io_order_fv_chk.sv
 dv/checkers/hyl_io_bursts_fv_chk.sv
 dv/checkers/hyl_io_read_fv_chk.sv
+dv/checkers/hyl_snoop_filter_fv_chk.sv
+dv/checkers/hyl_fabric_bridge_fv_chk.sv
