@@ -9,7 +9,10 @@ neighbours by their contracts with assumptions, and states the properties as
 immediate assertions. ``make -C formal`` runs every task of every ``.sby`` file
 in ``build/formal`` (``BUILD_DIR`` moves it), two at a time, and prints one line
 per task. A task that fails, finds no answer or runs out of time is a failure,
-and the make exits non-zero.
+and the make exits non-zero. ``FORMAL_TASKS`` picks tasks by name
+(``make -C formal FORMAL_TASKS="hyl_fifo@depth1 hyl_rr_arb@n4"``), and a name
+that is not a task of any ``.sby`` file stops the make. ``make -C formal
+quick`` runs the subset given under Results.
 
 How the proofs are built
 ------------------------
@@ -61,8 +64,8 @@ hyl_snoop_filter    SET_W 3 and 4, 12 ways
 
 The fabric ships with every ingress queue two deep. The ingress queue itself
 is proved at depths 2 and 4, and the fabric proof adds the routing, the
-slice arbiters and the slice input registers at depth 2, where it runs in
-under a minute per class. In the fabric proof the tracked flit is
+slice arbiters and the slice input registers at depth 2, where each class
+decides within three minutes. In the fabric proof the tracked flit is
 compared on its low 64 bits, which is the whole flit except for data beats.
 The fabric treats a flit as an opaque vector, so the other bits take the same
 path.
@@ -70,9 +73,18 @@ path.
 Properties
 ----------
 
-The simulation twin of every property is a concurrent assertion in a bound
+The simulation twin of a property is a concurrent assertion in a bound
 checker under ``dv/checkers/``. Where the designers' checker already held it,
-it is named below, and the others are in the ``*_fv_chk.sv`` checkers.
+it is named below, and the others are in the ``*_fv_chk.sv`` checkers. Every
+checker named here is in the top-level testbench's file list, so its
+assertions run in every top-level test of both builds (the snoop filter's in
+the non-inclusive build, which is the only one that has a filter). A bound
+checker watches every instance of its unit, all the FIFOs and arbiters
+included. As the table shows, ``hyl_fabric``'s ``a_outstanding_bound`` has
+no twin, and the match's per-destination depths have only a weaker one. The
+``a_tracked_inside`` assertions of the FIFO and ingress harnesses and all
+``h_*`` helpers are about the harness's own bookkeeping and have no meaning
+in simulation.
 
 .. list-table::
    :header-rows: 1
@@ -89,7 +101,8 @@ it is named below, and the others are in the ``*_fv_chk.sv`` checkers.
    * - hyl_fifo
      - count, m_valid and s_ready follow the occupancy
      - ``a_count``, ``a_ready``
-     - ``hyl_fifo_chk.a_count_step``, ``a_ready_matches_count``
+     - ``hyl_fifo_chk.a_count_step``, ``a_ready_matches_count``,
+       ``a_valid_matches_count``
    * - hyl_rr_arb
      - Grant one-hot, only to requesters, never idle with a request
      - ``a_grant_*``
@@ -103,7 +116,8 @@ it is named below, and the others are in the ``*_fv_chk.sv`` checkers.
      - The agent's credits plus its queued flits never exceed the depth, no
        credit before init, every owed credit goes back at once
      - ``a_credits_within_depth``, ``a_credit_*``
-     - ``hyl_fabric_ingress_fv_chk``, ``hyl_fabric_ingress_chk``
+     - ``hyl_fabric_ingress_fv_chk.a_credits_within_depth``,
+       ``a_credit_returned``, ``hyl_fabric_ingress_chk.a_no_credit_before_init``
    * - hyl_fabric_ingress
      - No flit dropped, flits reach the head whole and in order
      - ``a_no_drop``, ``a_order``
@@ -113,6 +127,11 @@ it is named below, and the others are in the ``*_fv_chk.sv`` checkers.
        and in order, and only agents deliver
      - ``a_order``, ``a_nothing_invented``, ``a_flit_intact``, ``a_known_source``
      - ``hyl_fabric_fv_chk.a_delivered_in_order``
+   * - hyl_fabric
+     - At most depth + 1 flits of one agent and class are on their way to
+       one slice
+     - ``a_outstanding_bound``
+     - none
    * - hyl_fabric
      - No class waits on another: a free slice input takes a waiting head of
        its class in the next cycle, whatever the other classes do
@@ -127,7 +146,13 @@ it is named below, and the others are in the ``*_fv_chk.sv`` checkers.
        without two data credits, and gets exactly the two beats the slice
        sent, from that slice only
      - ``a_one_slice``, ``a_two_credits``, ``a_beat_*``
-     - ``hyl_fabric_fv_chk.a_two_credits``, ``a_beat_intact``
+     - ``hyl_fabric_chk.a_grant_onehot``, ``a_two_beats``, ``a_no_extra_beat``,
+       ``hyl_fabric_fv_chk.a_two_credits``, ``a_beat_intact``
+   * - hyl_fabric_match
+     - A destination's credits and its buffer stay within its depth
+     - ``a_credits_in_range``, ``a_buffer_in_range``
+     - ``hyl_fabric_chk.a_ddat_credit_range`` (between 0 and 63 only),
+       ``hyl_io_bridge_chk.a_ddat_credit`` (the bridge's depth)
    * - hyl_fabric_match
      - A match follows a request and names a real destination
      - ``a_requested``, ``a_known_dest``
@@ -137,7 +162,9 @@ it is named below, and the others are in the ``*_fv_chk.sv`` checkers.
        2 x 9 + 1 cycles of its first request, while the destination has two
        data credits whenever it is free
      - ``a_matched_in_time``
-     - ``hyl_fabric_fv_chk.a_matched_in_time``
+     - ``hyl_fabric_fv_chk.a_matched_in_time``, and
+       ``hyl_fabric_bridge_fv_chk.a_bridge_keeps_credits`` for the condition
+       at the bridge
    * - hyl_mem_handler
      - A read is neither taken nor issued for a line with a write buffered or
        pending
@@ -164,22 +191,32 @@ it is named below, and the others are in the ``*_fv_chk.sv`` checkers.
    * - hyl_io_order
      - The head of an ID is its oldest entry
      - ``a_head_is_oldest``, ``a_member``, ``a_id``
-     - ``hyl_io_order_fv_chk``
+     - ``hyl_io_order_fv_chk.a_head_is_oldest``, ``a_member``, ``a_id``
    * - hyl_io_bursts
      - B once per burst, after its data and every IoDone, in start order per
        ID, SLVERR when the burst failed
      - ``a_b_*``
-     - ``hyl_io_bursts_fv_chk``
+     - ``hyl_io_bursts_fv_chk.a_b_for_member`` (with the ID),
+       ``a_b_after_done``, ``a_b_in_order``, ``a_b_resp``
+   * - hyl_io_bursts
+     - A free entry is offered exactly when one is free, and it is free
+     - ``a_free_entry``, ``a_free_index``
+     - ``hyl_io_bursts_fv_chk.a_free_entry``, ``a_free_index``
    * - hyl_io_read
      - R bursts in AR order, each with its own ID, AxLEN + 1 beats and RLAST
        on the last
      - ``a_r_*``
-     - ``hyl_io_read_fv_chk``
+     - ``hyl_io_read_fv_chk.a_r_in_order`` (burst and ID), ``a_r_last``
+   * - hyl_io_read
+     - At most 18 bursts between AR and their last R beat
+     - ``a_bursts_in_flight``
+     - ``hyl_io_read_fv_chk.a_bursts_in_flight``
    * - hyl_snoop_filter
      - The victim is never a way that was locked at the lookup, and there is
        one whenever a way was not
      - ``a_victim_*``, ``a_free_is_victim``
-     - ``hyl_snoop_filter_fv_chk``
+     - ``hyl_snoop_filter_fv_chk.a_victim_unlocked``,
+       ``a_victim_when_unlocked``, ``a_free_is_victim``
 
 Assumptions
 -----------
@@ -204,54 +241,60 @@ The bound checkers check the same promises in simulation where they can
 Results
 -------
 
-The results and times below come from one run of ``make formal`` with its
-two jobs on a machine that other work kept at a load average near 70 on
-eight cores. The run took 48 min 30 s, and 26 of the 32 tasks passed. The
-other six ran into the 600 s limit of their task, which counts as a failure.
-An earlier run on an idle machine took 5 min 36 s for the whole set, with
-no task over 102 s. We ran four of the six again on their own, still under
-load: ``hyl_fabric`` req passed in 412.1 s, ursp in 444.1 s and
-``hyl_fabric_match`` safety in 552.2 s, while ``hyl_fabric`` udat ran out of
-time again (604.3 s) and passed in 181.0 s on a third try. ``hyl_mem_handler`` reach and ``hyl_io_read`` order
-were not run again. The cover tasks show reachability within the depth
-given.
+We ran every task on its own, one task at a time, with ``report.sh`` as the
+make runs it, on the current RTL. An ``smtbmc`` prove task runs its
+base case and its induction side by side, so no more than two solvers ran at
+once. Other work kept the machine's load average between 12 and 70 on eight
+cores during the run. Every task decided within its limit and passed, in
+15 min 8 s in all. The memory handler's two tasks are not in this table and
+were not run here.
 
-==================  ============  =============================  ===============  ================  =======  =======
-Unit                Task          Properties                     Engine           Kind              Result   Time
-==================  ============  =============================  ===============  ================  =======  =======
-hyl_fifo            depth1        order, no loss, count          abc pdr          unbounded         pass     5.6 s
-hyl_fifo            depth2        order, no loss, count          abc pdr          unbounded         pass     7.5 s
-hyl_fifo            depth3        order, no loss, count          abc pdr          unbounded         pass     13.0 s
-hyl_fifo            depth4        order, no loss, count          abc pdr          unbounded         pass     22.3 s
-hyl_fifo            depth8        order, no loss, count          abc pdr          unbounded         pass     146.4 s
-hyl_rr_arb          n4            grants, bounded wait           abc pdr          unbounded         pass     7.8 s
-hyl_rr_arb          n9            grants, bounded wait           abc pdr          unbounded         pass     13.2 s
-hyl_rr_arb          n16           grants, bounded wait           abc pdr          unbounded         pass     47.6 s
-hyl_rr_arb          n9_cover      longest wait reached           smtbmc yices     cover, depth 12   pass     8.4 s
-hyl_fabric_ingress  depth2        credits, no drop, order        abc pdr          unbounded         pass     12.7 s
-hyl_fabric_ingress  depth4        credits, no drop, order        abc pdr          unbounded         pass     36.1 s
-hyl_fabric_ingress  depth4_cover  full queue drained in order    smtbmc yices     cover, depth 16   pass     8.6 s
-hyl_fabric          req           order, credits, no blocking    smtbmc bitwuzla  unbounded, k = 1  timeout  607.1 s
-hyl_fabric          ursp          order, credits, no blocking    smtbmc bitwuzla  unbounded, k = 1  timeout  607.7 s
-hyl_fabric          srsp          order, credits, no blocking    smtbmc bitwuzla  unbounded, k = 1  pass     196.9 s
-hyl_fabric          udat          order, credits, no blocking    smtbmc bitwuzla  unbounded, k = 1  timeout  606.2 s
-hyl_fabric          req_cover     tracked flit behind another    smtbmc bitwuzla  cover, depth 12   pass     139.2 s
-hyl_fabric_match    safety        credits, one slice, beats      smtbmc bitwuzla  unbounded, k = 1  timeout  604.2 s
-hyl_fabric_match    progress      go within 19 cycles            smtbmc bitwuzla  unbounded, k = 3  pass     100.0 s
-hyl_fabric_match    reach         back-to-back lines, long wait  smtbmc yices     cover, depth 20   pass     163.5 s
-hyl_mem_handler     safety        ordering, limits, entries      smtbmc bitwuzla  unbounded, k = 1  pass     566.1 s
-hyl_mem_handler     reach         write behind write, 28 reads   smtbmc yices     cover, depth 60   timeout  603.6 s
-hyl_io_order        e4            head is oldest of its ID       smtbmc bitwuzla  unbounded, k = 1  pass     13.4 s
-hyl_io_order        e8            head is oldest of its ID       smtbmc bitwuzla  unbounded, k = 1  pass     96.9 s
-hyl_io_order        e4_cover      three deep on one ID           smtbmc yices     cover, depth 12   pass     4.9 s
-hyl_io_bursts       b4            B once, after done, per-ID     smtbmc bitwuzla  unbounded, k = 1  pass     21.1 s
-hyl_io_bursts       b4_cover      second B of one ID             smtbmc yices     cover, depth 16   pass     14.0 s
-hyl_io_read         order         R order, RID, RLAST            smtbmc bitwuzla  unbounded, k = 1  timeout  602.8 s
-hyl_io_read         order_cover   second burst out               smtbmc yices     cover, depth 12   pass     10.6 s
-hyl_snoop_filter    set3          victim never locked            smtbmc bitwuzla  unbounded, k = 1  pass     28.9 s
-hyl_snoop_filter    set4          victim never locked            smtbmc bitwuzla  unbounded, k = 1  pass     36.6 s
-hyl_snoop_filter    set3_cover    last unlocked way chosen       smtbmc yices     cover, depth 24   pass     33.3 s
-==================  ============  =============================  ===============  ================  =======  =======
+The I/O read and snoop filter tasks had stopped elaborating when the SRAM
+wrappers began to include the shared macro table, because their ``.sby``
+files did not copy it. They carry it now. The longest task is the fabric's
+response class at 169.1 s, under a third of its limit.
+
+``make -C formal quick`` runs the 23 tasks marked in the last column: every
+unit at its smaller sizes, the snoop-response class of the fabric, the
+read-data bound and the cheap covers. With one job it took 2 min 37 s in
+all, make's own start included, under the same load. It is meant for CI,
+and the whole set for runs outside it. The cover tasks show reachability
+within the depth given.
+
+==================  ============  =============================  ===============  ================  =======  ======  =====
+Unit                Task          Properties                     Engine           Kind              Result   Time    Quick
+==================  ============  =============================  ===============  ================  =======  ======  =====
+hyl_fifo            depth1        order, no loss, count          abc pdr          unbounded         pass     1.5 s   yes
+hyl_fifo            depth2        order, no loss, count          abc pdr          unbounded         pass     1.7 s   yes
+hyl_fifo            depth3        order, no loss, count          abc pdr          unbounded         pass     2.6 s   yes
+hyl_fifo            depth4        order, no loss, count          abc pdr          unbounded         pass     3.7 s   yes
+hyl_fifo            depth8        order, no loss, count          abc pdr          unbounded         pass     20.0 s  yes
+hyl_rr_arb          n4            grants, bounded wait           abc pdr          unbounded         pass     1.3 s   yes
+hyl_rr_arb          n9            grants, bounded wait           abc pdr          unbounded         pass     2.1 s   yes
+hyl_rr_arb          n16           grants, bounded wait           abc pdr          unbounded         pass     8.0 s   yes
+hyl_rr_arb          n9_cover      longest wait reached           smtbmc yices     cover, depth 12   pass     1.9 s   yes
+hyl_fabric_ingress  depth2        credits, no drop, order        abc pdr          unbounded         pass     1.8 s   yes
+hyl_fabric_ingress  depth4        credits, no drop, order        abc pdr          unbounded         pass     5.1 s   yes
+hyl_fabric_ingress  depth4_cover  full queue drained in order    smtbmc yices     cover, depth 16   pass     1.5 s   yes
+hyl_fabric          req           order, credits, no blocking    smtbmc bitwuzla  unbounded, k = 1  pass     155.5 s
+hyl_fabric          ursp          order, credits, no blocking    smtbmc bitwuzla  unbounded, k = 1  pass     169.1 s
+hyl_fabric          srsp          order, credits, no blocking    smtbmc bitwuzla  unbounded, k = 1  pass     54.3 s  yes
+hyl_fabric          udat          order, credits, no blocking    smtbmc bitwuzla  unbounded, k = 1  pass     150.1 s
+hyl_fabric          req_cover     tracked flit behind another    smtbmc bitwuzla  cover, depth 12   pass     38.4 s
+hyl_fabric_match    safety        credits, one slice, beats      smtbmc bitwuzla  unbounded, k = 1  pass     67.4 s
+hyl_fabric_match    progress      go within 19 cycles            smtbmc bitwuzla  unbounded, k = 3  pass     15.1 s  yes
+hyl_fabric_match    reach         back-to-back lines, long wait  smtbmc yices     cover, depth 20   pass     25.1 s
+hyl_io_order        e4            head is oldest of its ID       smtbmc bitwuzla  unbounded, k = 1  pass     3.9 s   yes
+hyl_io_order        e8            head is oldest of its ID       smtbmc bitwuzla  unbounded, k = 1  pass     28.8 s  yes
+hyl_io_order        e4_cover      three deep on one ID           smtbmc yices     cover, depth 12   pass     1.6 s   yes
+hyl_io_bursts       b4            B once, after done, per-ID     smtbmc bitwuzla  unbounded, k = 1  pass     4.4 s   yes
+hyl_io_bursts       b4_cover      second B of one ID             smtbmc yices     cover, depth 16   pass     2.7 s   yes
+hyl_io_read         order         R order, RID, RLAST            smtbmc bitwuzla  unbounded, k = 1  pass     115.8 s
+hyl_io_read         order_cover   second burst out               smtbmc yices     cover, depth 12   pass     6.4 s   yes
+hyl_snoop_filter    set3          victim never locked            smtbmc bitwuzla  unbounded, k = 1  pass     6.0 s   yes
+hyl_snoop_filter    set4          victim never locked            smtbmc bitwuzla  unbounded, k = 1  pass     7.6 s   yes
+hyl_snoop_filter    set3_cover    last unlocked way chosen       smtbmc yices     cover, depth 24   pass     5.0 s   yes
+==================  ============  =============================  ===============  ================  =======  ======  =====
 
 Read-data progress
 ------------------
@@ -266,6 +309,23 @@ at any cycle, early ones included, as long as the match never holds more
 than eight. The wait counter starts again whenever the watched destination
 is free but the match holds fewer than two of its credits, because the
 bound is stated for a destination that has its credits.
+
+We chose to keep that condition and make every agent meet it, rather than
+prove a bound without it, because no bound can hold for a destination that
+never returns its credits. Cores must offer eight data credits and return
+each in the cycle after its beat, as the interface specification's section
+on channels and credits says. The I/O bridge does the same, with eight data
+credits that it returns in the cycle after each beat. Its bound checker
+asserts its depth (``hyl_io_bridge_chk.a_ddat_credit``), and
+``hyl_fabric_bridge_fv_chk.a_bridge_keeps_credits`` asserts in every
+top-level test that no line waits for the bridge while the match holds fewer
+than two of its credits, except in the cycle after a match. That checker is
+left out of the fabric's unit testbench, whose agent 8 returns credits at
+random. With the bridge set back to four data credits, the assertion failed
+in t_io_bandwidth in both builds, so it does see the shortage. The L2 models
+of the testbench offer eight data credits by default but may hold their
+returns back, so at the cores the wait check leaves out the cycles that are
+short of credits, as the proof does.
 
 The task is a k-induction at k = 3, so it holds at every depth and not only
 near reset. Its helpers tie the match's credit counter and busy flags to the
@@ -291,3 +351,7 @@ What is not proved
   tracker, not end to end from AW to B.
 - The snoop filter proof covers the victim choice only. Its hit, presence
   and NRU contents are left to the unit test.
+- The read-data bound is proved for a destination that holds two credits
+  whenever it is free. That the I/O bridge's eight credits keep this
+  condition is checked in the top-level tests (``a_bridge_keeps_credits``)
+  and not proved.
