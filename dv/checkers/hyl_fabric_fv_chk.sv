@@ -8,6 +8,10 @@
 /* verilator lint_off UNUSEDSIGNAL */
 
 module hyl_fabric_fv_chk #(
+    parameter REQ_DEPTH = 2,
+    parameter URSP_DEPTH = 2,
+    parameter SRSP_DEPTH = 2,
+    parameter UDAT_DEPTH = 2,
     parameter DDAT_LATENCY = 3
 ) (
     input logic clk,
@@ -61,6 +65,15 @@ module hyl_fabric_fv_chk #(
       1: return `HYL_URSP_W;
       2: return `HYL_SRSP_W;
       default: return `HYL_UDAT_W;
+    endcase
+  endfunction
+
+  function automatic int depth_of(int class_index);
+    case (class_index)
+      0: return REQ_DEPTH;
+      1: return URSP_DEPTH;
+      2: return SRSP_DEPTH;
+      default: return UDAT_DEPTH;
     endcase
   endfunction
 
@@ -142,11 +155,18 @@ module hyl_fabric_fv_chk #(
         wire [W-1:0] flit = out_flit[s*(AW+W)+:W];
         logic expected_valid;
         logic [W-1:0] expected_flit;
+        logic [NA-1:0] too_many;
 
         always_comb begin
           expected_valid = (source < NA) && (sent[source][s].size() > 0);
           expected_flit  = expected_valid ? sent[source][s][0][W-1:0] : '0;
+          for (int a = 0; a < NA; a++) too_many[a] = sent[a][s].size() > depth_of(c) + 1;
         end
+
+        // The agent's queue and the slice input register
+        a_in_flight_bound :
+        assert property (@(posedge clk) disable iff (rst) too_many == '0)
+        else $error("fabric: class %0d, agents %b over their depth at slice %0d", c, too_many, s);
 
         a_delivered_in_order :
         assert property (@(posedge clk) disable iff (rst)
@@ -243,6 +263,10 @@ module hyl_fabric_fv_chk #(
 endmodule
 
 bind hyl_fabric hyl_fabric_fv_chk #(
+    .REQ_DEPTH   (REQ_DEPTH),
+    .URSP_DEPTH  (URSP_DEPTH),
+    .SRSP_DEPTH  (SRSP_DEPTH),
+    .UDAT_DEPTH  (UDAT_DEPTH),
     .DDAT_LATENCY(DDAT_LATENCY)
 ) u_hyl_fabric_fv_chk (
     .clk            (clk),
