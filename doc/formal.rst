@@ -74,17 +74,16 @@ Properties
 ----------
 
 The simulation twin of a property is a concurrent assertion in a bound
-checker under ``dv/checkers/``. Where the designers' checker already held it,
-it is named below, and the others are in the ``*_fv_chk.sv`` checkers. Every
-checker named here is in the top-level testbench's file list, so its
+checker under ``dv/checkers/``. Where the designers' checker already held
+it, it is named below, and the others are in the ``*_fv_chk.sv`` checkers.
+Every checker named here is in the top-level testbench's file list, so its
 assertions run in every top-level test of both builds (the snoop filter's in
 the non-inclusive build, which is the only one that has a filter). A bound
 checker watches every instance of its unit, all the FIFOs and arbiters
-included. As the table shows, ``hyl_fabric``'s ``a_outstanding_bound`` has
-no twin, and the match's per-destination depths have only a weaker one. The
-``a_tracked_inside`` assertions of the FIFO and ingress harnesses and all
-``h_*`` helpers are about the harness's own bookkeeping and have no meaning
-in simulation.
+included. As the table shows, the match's per-destination depths have only a
+weaker twin. The ``a_tracked_inside`` assertions of the FIFO and ingress
+harnesses and all ``h_*`` helpers are about the harness's own bookkeeping
+and have no meaning in simulation.
 
 .. list-table::
    :header-rows: 1
@@ -131,7 +130,7 @@ in simulation.
      - At most depth + 1 flits of one agent and class are on their way to
        one slice
      - ``a_outstanding_bound``
-     - none
+     - ``hyl_fabric_fv_chk.a_in_flight_bound``
    * - hyl_fabric
      - No class waits on another: a free slice input takes a waiting head of
        its class in the next cycle, whatever the other classes do
