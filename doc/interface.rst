@@ -698,7 +698,7 @@ Accepted read bursts waiting for their R beats               16
 Line writes held (first data beat to IoDone)                 16
 Write bursts waiting for B (first data beat to B accepted)   16
 Downstream response credits offered by the bridge            4
-Downstream data credits offered by the bridge                4
+Downstream data credits offered by the bridge                8
 ==========================================================  =====
 
 The bridge keeps the core's upstream credit rules on the request, response,
