@@ -269,6 +269,12 @@ static int ref_error(long long cycle, const char *expected, const char *seen, co
     return 1;
 }
 
+/* Errors found by the maintenance rules in hyl_ref_maint.c */
+int hyl_ref_report(long long cycle, const char *expected, const char *seen, const char *what)
+{
+    return ref_error(cycle, expected, seen, "%s", what);
+}
+
 static const char *grant_name(int grant)
 {
     static const char *const names[4] = {"F", "E", "M", "none"};
@@ -508,6 +514,7 @@ void hyl_ref_init(int inclusive, int seed, int watchdog_cycles)
     model.seed = seed;
     model.watchdog = watchdog_cycles;
     model.initialized = 1;
+    hyl_ref_maint_reset();
     if (out) {
         fprintf(out, "REF-INFO %s build, seed %d, retirement bound %d cycles\n",
                 model.inclusive ? "inclusive" : "non-inclusive", seed, watchdog_cycles);
@@ -1018,7 +1025,8 @@ static int match_origin(const struct commit_event *event, const char *what)
     if (event->agent == MAINT_AGENT) {
         if (event->txn != TXN_MAINT_CLEAN && event->txn != TXN_MAINT_FLUSH)
             return ref_error(cycle, "maintenance transaction", txn_name(event->txn), "%s type", what);
-        return 0;
+        return hyl_ref_maint_commit(event->slice, event->line, event->txn == TXN_MAINT_FLUSH,
+                                    cycle);
     }
 
     if (event->txn == TXN_WRITE_BACK || event->txn == TXN_EVICT_CLEAN) {

@@ -65,6 +65,16 @@ int hyl_ref_final(void);
 void hyl_ref_maint_predict(int flush, int presence, int excl, int llc, int snoop_op[],
                            int *presence_after, int *excl_after, int *llc_after);
 int hyl_ref_memory_check(long long line, const svBitVecVal *data, long long cycle);
+
+/* The operation that runs, from its accepted start to DONE. A range of fewer
+   than 2^(set_w + 4) lines is walked by address, every line of it once. */
+void hyl_ref_maint_start(int flush, int range, long long first_line, long long last_line,
+                         int first_set, int last_set, int set_w, long long cycle);
+int hyl_ref_maint_by_address(long long first_line, long long last_line, int set_w);
+int hyl_ref_maint_commit(int slice, long long line, int flush, long long cycle);
+int hyl_ref_maint_done(long long cycle);
+void hyl_ref_maint_reset(void);
+int hyl_ref_report(long long cycle, const char *expected, const char *seen, const char *what);
 int hyl_ref_golden_check(long long line, const unsigned char seen[], const char *where,
                          long long cycle);
 

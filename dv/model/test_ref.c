@@ -1144,6 +1144,79 @@ static void io_data_rows(int inclusive)
     expect_fault("end of test I/O write");
 }
 
+/* Maintenance walks: which lines an operation may commit, and how often */
+#define MAINT_CLEAN 12
+#define MAINT_FLUSH 13
+#define MAINT_AGENT 9
+#define SET_BITS 10
+
+static void maint_commit(long long line, int txn)
+{
+    int slice = hyl_ref_slice_of(line);
+    hyl_ref_alloc(slice, 7, next());
+    hyl_ref_commit(slice, 7, line, txn, MAINT_AGENT, G_NONE, 0x00, 0, 0, next());
+    hyl_ref_retire(slice, 7, next());
+}
+
+static void maint_walks(int inclusive)
+{
+    long long first = 0x4000;
+    long long line;
+
+    begin("Walk by address commits every line of its range once", inclusive);
+    hyl_ref_maint_start(0, 1, first, first + 3, 0, 0, SET_BITS, next());
+    for (line = first; line <= first + 3; line++)
+        maint_commit(line, MAINT_CLEAN);
+    hyl_ref_maint_done(next());
+    expect_clean();
+
+    begin("Walk by address that leaves a line out", inclusive);
+    hyl_ref_maint_start(1, 1, first, first + 3, 0, 0, SET_BITS, next());
+    for (line = first; line < first + 3; line++)
+        maint_commit(line, MAINT_FLUSH);
+    hyl_ref_maint_done(next());
+    expect_fault("lines without a commit");
+
+    begin("Walk by address that commits a line twice", inclusive);
+    hyl_ref_maint_start(0, 1, first, first, 0, 0, SET_BITS, next());
+    maint_commit(first, MAINT_CLEAN);
+    maint_commit(first, MAINT_CLEAN);
+    expect_fault("a second");
+
+    begin("Maintenance commit outside the range", inclusive);
+    hyl_ref_maint_start(1, 1, first, first + 63, 0, 0, SET_BITS, next());
+    maint_commit(first + 64, MAINT_FLUSH);
+    expect_fault("outside the range");
+
+    begin("Clean committed during a flush", inclusive);
+    hyl_ref_maint_start(1, 1, first, first + 63, 0, 0, SET_BITS, next());
+    maint_commit(first, MAINT_CLEAN);
+    expect_fault("maintenance commit");
+
+    begin("Walk by sets at the threshold commits a line twice", inclusive);
+    hyl_ref_maint_start(0, 1, first, first + 16383, 0, 0, SET_BITS, next());
+    maint_commit(first + 5, MAINT_CLEAN);
+    maint_commit(first + 5, MAINT_CLEAN);
+    hyl_ref_maint_done(next());
+    expect_clean();
+
+    begin("Set-and-way commit outside the walked sets", inclusive);
+    hyl_ref_maint_start(1, 0, 0, 0, 16, 31, SET_BITS, next());
+    maint_commit(first + 16, MAINT_FLUSH);
+    maint_commit(first + 32, MAINT_FLUSH);
+    expect_fault("set outside");
+
+    begin("Maintenance commit with no operation running", inclusive);
+    maint_commit(first, MAINT_FLUSH);
+    expect_fault("an operation running");
+
+    begin("Walk form at the threshold", inclusive);
+    report(hyl_ref_maint_by_address(first, first + 16382, SET_BITS) &&
+               !hyl_ref_maint_by_address(first, first + 16383, SET_BITS) &&
+               hyl_ref_maint_by_address(0x3ffffffffffLL, 0x3ffffffffffLL, SET_BITS),
+           "walk form of ranges around 16,384 lines");
+}
+
 int main(void)
 {
     int build;
@@ -1160,6 +1233,7 @@ int main(void)
         wrong_sequences(build);
         io_rows(build);
         io_data_rows(build);
+        maint_walks(build);
     }
     printf("%d checks, %d failed\n", checks, failures);
     if (failures || checks == 0) {

@@ -135,4 +135,24 @@ package hyl_ref_dpi;
     input longint cycle
   );
 
+  // Maintenance: the operation from its accepted start to DONE
+  import "DPI-C" function void hyl_ref_maint_start(
+    input int flush,
+    input int range,
+    input longint first_line,
+    input longint last_line,
+    input int first_set,
+    input int last_set,
+    input int set_w,
+    input longint cycle
+  );
+
+  import "DPI-C" function int hyl_ref_maint_by_address(
+    input longint first_line,
+    input longint last_line,
+    input int set_w
+  );
+
+  import "DPI-C" function int hyl_ref_maint_done(input longint cycle);
+
 endpackage

@@ -84,10 +84,30 @@
     apb_write(REG_MAINT_CTRL, MAINT_START | (op.flush ? MAINT_OP_FLUSH : 0) |
               (op.range ? MAINT_MODE_RANGE : 0), expect_error);
     maint_start_cycle = cycle;
+    if (!expect_error)
+      hyl_ref_maint_start(op.flush, op.range, op.first_line, op.last_line, op.first_set,
+                          op.last_set, `HYL_SET_W, cycle);
   endtask
+
+  function automatic bit maint_by_address(maint_op_t op);
+    return op.range && hyl_ref_maint_by_address(op.first_line, op.last_line, `HYL_SET_W) != 0;
+  endfunction
+
+  // Lines of a range walked by address that map to the busiest slice
+  function automatic longint maint_address_lines(maint_op_t op);
+    longint per_slice[`HYL_NUM_SLICES];
+    longint most;
+    per_slice = '{default: 0};
+    for (longint line = op.first_line; line <= op.last_line; line++)
+      per_slice[slice_of(line)]++;
+    most = 0;
+    foreach (per_slice[s]) if (per_slice[s] > most) most = per_slice[s];
+    return most;
+  endfunction
 
   // Visits of one slice without repeats
   function automatic longint maint_visits(maint_op_t op);
+    if (maint_by_address(op)) return op.last_line - op.first_line + 1;
     if (op.range) return longint'(MAINT_SETS) * (INCLUSIVE ? WAYS : WAYS + MAINT_FILTER_WAYS);
     return longint'(op.last_set - op.first_set + 1) * $countones(op.ways & MAINT_ALL_WAYS);
   endfunction
@@ -103,6 +123,8 @@
     for (int c = 0; c < CORES; c++) begin
       if (2 * l2_cfg[c].delay_max + 32 > core_time) core_time = 2 * l2_cfg[c].delay_max + 32;
     end
+    if (maint_by_address(op) && maint_address_lines(op) > transactions)
+      transactions = maint_address_lines(op);
     return 5 * maint_visits(op) +
         (transactions + MAINT_IN_FLIGHT - 1) / MAINT_IN_FLIGHT * (2 * memory_time + 2 * core_time + 256) +
         memory_time + 64;
@@ -121,6 +143,7 @@
         return;
       end
     end while (!(status & MAINT_DONE));
+    ref_check(hyl_ref_maint_done(cycle));
     if (status & MAINT_BUSY) tb_error($sformatf("%s: DONE with BUSY set", maint_name(op)));
     $display("%s done in %0d cycles, bound %0d", maint_name(op), cycle - maint_start_cycle, bound);
     apb_expect(REG_IRQ_STATUS, IRQ_MAINT_DONE, "MAINT_DONE after the operation", IRQ_MAINT_DONE);
@@ -389,9 +412,9 @@
     maint_traffic(1'b1);
   endtask
 
-  // A range of one line leaves its dirty neighbours alone. In the
-  // non-inclusive build the line is in the LLC and the filter, so a clean
-  // visits it twice and the M owner answers each SnpOnce with data.
+  // A range of one line leaves its dirty neighbours alone. It is walked by
+  // address, so a line that the LLC and the filter both hold is looked up
+  // once and written to memory once.
   task automatic t_maint_one_line();
     longint lines[$];
     longint single[$];
@@ -409,7 +432,7 @@
       l2_snapshot(lines, states);
       writes_before = memory_writes();
       maint_run(maint_range(flush, lines[1], lines[1]), 2, status);
-      if (memory_writes() - writes_before != ((flush || INCLUSIVE) ? 1 : 2))
+      if (memory_writes() - writes_before != 1)
         tb_error($sformatf("one-line %s wrote %0d lines to memory", flush ? "flush" : "clean",
                            memory_writes() - writes_before));
       check_memory(single, "one-line range");
