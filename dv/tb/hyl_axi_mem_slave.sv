@@ -63,6 +63,7 @@ module hyl_axi_mem_slave #(
   int     release_reads = 0;
   bit     fail_next_read [longint];
   longint read_order     [$];
+  longint write_order    [$];
 
   typedef struct {
     bit [`HYL_MEM_ID_W-1:0] id;
@@ -237,6 +238,7 @@ module hyl_axi_mem_slave #(
         write = aw_queue.pop_front();
         // An injected write error still stores the data, so later reads stay checkable
         memory[write.line] = w_queue.pop_front();
+        write_order.push_back(write.line);
         write.due = now + latency() - 1;
         write.resp = RESP_OKAY;
         if ($urandom_range(99) < write_error_pct) begin

@@ -56,6 +56,7 @@ package hyl_tb_pkg;
     int     max_outstanding;
     bit     hold_evictions;
     bit     hold_compacks;
+    bit     hold_snoops;
   } l2_cfg_t;
 
   typedef struct {
@@ -182,6 +183,7 @@ package hyl_tb_pkg;
     l2_cfg[core].max_outstanding = NUM_TXIDS;
     l2_cfg[core].hold_evictions  = 1'b0;
     l2_cfg[core].hold_compacks   = 1'b0;
+    l2_cfg[core].hold_snoops     = 1'b0;
   endfunction
 
 endpackage
@@ -976,7 +978,7 @@ module hyl_l2_model #(
         take_response(drsp_buffer.pop_front().flit[`HYL_DRSP_W-1:0]);
         drsp_to_return++;
       end
-      if (snp_buffer.size() > 0 && snp_buffer[0].due <= cycle) begin
+      if (snp_buffer.size() > 0 && snp_buffer[0].due <= cycle && !l2_cfg[CORE_ID].hold_snoops) begin
         take_snoop(snp_buffer.pop_front().flit[`HYL_SNP_W-1:0]);
         snp_to_return++;
       end

@@ -850,7 +850,7 @@ module tb_top #(
   endtask
 
   // Back-to-back read hits from every core; returns the share of the ports' beat slots used
-  task automatic hit_bandwidth(after_e after, output real percent);
+  task automatic hit_bandwidth(after_e after, output real percent, input bit with_walk = 1'b0);
     longint lines[$];
     longint window;
     int depth;
@@ -879,10 +879,12 @@ module tb_top #(
     end
     random_traffic(1'b1);
     wait_cycles(500);
+    if (with_walk) hit_walk_begin();
     ddat_beats  = 0;
     count_beats = 1'b1;
     wait_cycles(window);
     count_beats = 1'b0;
+    if (with_walk) hit_walk_check();
     random_traffic(1'b0);
     wait_idle();
     print_stats();
@@ -2578,6 +2580,7 @@ module tb_top #(
   `include "tb_tests_io.svh"
   `include "tb_tests_wb.svh"
   `include "tb_tests_maint.svh"
+  `include "tb_tests_closure.svh"
 
   // Test selection
 
@@ -2682,6 +2685,12 @@ module tb_top #(
       "t_maint_write_err":     t_maint_write_err();
       "t_maint_mask_change":   t_maint_mask_change();
       "t_maint_apb":           t_maint_apb();
+      "t_backinv_fill_way":    t_backinv_fill_way();
+      "t_maint_range_addr":    t_maint_range_addr();
+      "t_maint_range_threshold": t_maint_range_threshold();
+      "t_maint_range_refuse":  t_maint_range_refuse();
+      "t_maint_flush_saturated": t_maint_flush_saturated();
+      "t_maint_uniform_hits":  t_maint_uniform_hits();
       default:              $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();
