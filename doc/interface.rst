@@ -415,22 +415,43 @@ A miss that must replace an LLC line with a non-empty vector (inclusive
 build), or a snoop filter entry (non-inclusive build), sends SnpInv to every
 core in the victim's vector. A writeback buffer entry is reserved for the
 victim's dirty data before the snoops are sent. The victim stays valid and
-locked until its holders have answered and its dirty data is in the
-writeback buffer, so a request for the victim line waits. The requester's own
-memory read goes ahead in parallel. The fill always writes the victim way:
-with the new line, or as invalid when the memory read failed.
+locked until its holders have answered and its dirty data has been placed,
+so a request for the victim line waits. The requester's own memory read does
+not wait for the holders. It may reach the memory port before, between or
+after their SnpInv responses, and that order is free. The fill of the LLC
+and the requester's grant come after both the memory data and the last
+SnpInv response with its data beats. The fill always writes the victim way,
+with the new line or as invalid when the memory read failed.
 
 Dirty data returned to the back-invalidation of an inclusive LLC victim goes
-to memory through the reserved writeback buffer entry, never into the victim's
-own way.
+to memory through the reserved writeback buffer entry, never into the
+victim's own way.
 
 In the non-inclusive build the home looks the filter victim's line up in the
-LLC before it sends SnpInv. If the line is present and no entry holds its way,
-that way is locked until the victim's dirty data has been written into it. If
-a fill already holds the way, the requester's own fill included, the dirty
-data goes to memory through the reserved writeback buffer entry, and the fill
-replaces the LLC copy. When the line is not in the LLC, the dirty data goes to
-memory.
+LLC in the same pass that chooses the victim. The victim's dirty data is
+written into the victim's LLC way, as dirty, only when the line is present
+there and no transaction is replacing that way, the requester's own fill
+included. In every other case it goes to memory through the reserved
+writeback buffer entry, and a fill that replaces the victim's LLC way
+removes the victim's line from the LLC. A victim that answers without dirty
+data leaves its LLC copy as it was, unless a fill replaces the way.
+
+A memory read error during a back-invalidation fills nothing. The requester
+gets read data with ``err`` set, and the LLC way chosen for the fill is
+written invalid. The back-invalidation still completes: the victim's filter
+entry is removed and its dirty data is placed by the rule above, where the
+requester's fill counts as replacing its way even though it writes the way
+invalid.
+
+For example, core 1 holds line V in M, the LLC holds an older clean copy of
+V in way 5, and V is the filter victim of core 2's ReadUnique of line R,
+which misses the LLC and picks way 5 for its fill. The home sends SnpInv V
+to core 1 and the memory read of R. Core 1's dirty data goes to memory as a
+write of V, R is written into way 5, and a later read of V misses the LLC
+and returns core 1's data from memory. Had the fill picked way 9 instead,
+V's dirty data would have been written into way 5 and no memory write of V
+would have been issued. With a read error on R, way 5 is written invalid and
+V's dirty data still goes to memory.
 
 Dirty data returned to the SnpInv of an I/O write is written into the LLC if
 the line is present there, and otherwise to memory, before the home answers
