@@ -433,15 +433,19 @@ module hyl_filter_pipe #(
 
   // Ways that the tracker does not see go free: a filter way whose entry
   // holds no LLC way, and the victim writer's way. Entries parked on a set
-  // are woken as by a mask write, because no release event covers them.
+  // are woken as by a mask write, because no release event covers them. The
+  // wake is not limited to cycles with a set waiter, because a pass in flight
+  // that parks a few cycles later has to see it as an event to retry.
   wire retire_filter_only = retire_valid && !retire_entry[`HYL_ID_W-1] && retire_owned &&
       !ent_holds[retire_entry[`HYL_ENTRY_W-1:0]];
-  assign wake = (retire_filter_only || vw_send_valid) && (|req_set_member);
+  assign wake = retire_filter_only || vw_send_valid;
 
   // The registered copy of the re-read entry serves the filter's own unit
-  // test, and only the writeback slots' grants matter here
+  // test, only the writeback slots' grants matter here, and the wake goes
+  // out whether or not a set has waiters
   wire unused_ok = &{
-    1'b0, sf_reread_tag, sf_reread_vector, sf_reread_excl, arb_grant[`HYL_ENTRIES-1:0]
+    1'b0, sf_reread_tag, sf_reread_vector, sf_reread_excl, arb_grant[`HYL_ENTRIES-1:0],
+    req_set_member
   };
 
 endmodule
