@@ -314,18 +314,60 @@ A request pass looks up the LLC and the filter together
 against the LLC row, so the pass knows where a filter victim's line sits in
 the LLC, and the LLC ways of victims under back-invalidation stay locked.
 The action table of this build (``hyl_filter_actions``) works in steps, one
-tracker phase each: a request first settles its filter way (a hit, a free
-way, or a victim that it back-invalidates while holding the LLC way it will
-fill), then fills the LLC if the line is absent, and only then snoops and
-grants. ``hyl_filter_ctl`` keeps the filter way and step of every entry, and
-the ways other entries hold in a set form the filter's lock mask. Only core
-WriteBacks and demand misses allocate LLC ways. Dirty data returned for a
-filter victim goes into the LLC only where the line is present and its way
-is not being replaced, otherwise to memory through a writeback buffer entry
-reserved before the snoops. A WriteBack that allocates an LLC way with a
-dirty victim hands the victim to ``hyl_victim_writer``, which reads it into
-its own buffer slot and sends it to memory, one victim at a time, with the
-victim way locked until the send.
+tracker phase each. A request that hits the filter or finds a free filter
+way takes that way, fills the LLC if the line is absent, and then snoops and
+grants. A request whose filter set is full takes a victim and sends it SnpInv.
+``hyl_filter_ctl`` keeps the filter way and step of every entry, and the ways
+other entries hold in a set form the filter's lock mask. Only core
+WriteBacks and demand misses allocate LLC ways.
+
+A miss with a filter victim sends its memory read in the pass that starts
+the back-invalidation whenever the victim is the only line that the entry
+may have to write back. That is the case when the victim's line sits in the
+LLC way that the miss fills, and when the victim is outside the LLC and the
+fill way is not dirty. The entry then waits in ``MISS`` for the memory data
+and the SnpInv responses together, as an LLC victim's miss does. The victim's
+dirty data goes into the reserved writeback buffer entry, a ``VICT`` pass
+reads the victim's LLC copy instead when only that copy is dirty, and the
+``FILL`` pass writes the new line, gives the victim's filter way to the
+requester and grants. After a memory read error the same pass writes the
+fill way invalid and leaves the filter way empty. A count taken with a
+temporary monitor in the dirty stream test put about four filter victims in
+five on this path.
+
+Two cases still settle the victim first and send the memory read one snoop
+round trip later. In the first, the victim sits in another LLC way and is
+held exclusive, so its dirty data must go into that way. The data would have
+to land in the entry's buffer slot, where a core write that follows the
+memory data hides the memory data from the fill. In the second, the fill way
+is dirty and needs the entry's one writeback buffer entry and the victim
+stage's one read-back for its own line. The pass then holds the fill way and
+sends SnpInv. The victim's dirty data goes into the victim's LLC way from the
+entry's slot, or to memory through the writeback buffer when the line is
+outside the LLC, and the entry decides again. The victim's LLC way is locked
+against other fills from the first pass on, so dirty data written there is
+never overwritten by another entry's fill, and a fill that picks the
+victim's way itself always takes the overlapped path with the data going to
+memory. No entry ever holds two LLC ways.
+
+A ReadShared that misses the LLC fills the line before it snoops the owner,
+so that a snoop answered without data finds the line in the LLC. When the
+owner answers with dirty data, that data must still go to memory, because
+the LLC did not hold the line when the request was decided. The ``FILL``
+pass that sends the SnpShared marks this in the entry's ``comp_mode`` flag,
+which a ReadShared does not otherwise use. The ``SNPDONE`` pass then writes
+the data into the way it filled and enters ``MISS`` with a dirty victim and
+a writeback buffer entry, so a ``VICT`` pass reads the line back into the
+buffer entry and sends it. The ``FILL`` pass that follows sees
+the ``REDO`` step, grants from the entry's slot and writes the way invalid,
+as the specification asks for a line it did not hold. This costs three passes
+and a memory write, and happens only when a core held the line in M while
+the LLC had lost it.
+
+A WriteBack that allocates an LLC way with a dirty victim hands the victim
+to ``hyl_victim_writer``, which reads it into its own buffer slot and sends
+it to memory, one victim at a time, with the victim way locked until the
+send.
 
 Data array and data buffer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -890,7 +932,12 @@ settles the victim in one of three ways.
   LLC copy into the buffer entry, which is then sent.
 - Nothing is dirty. The reservation is cancelled.
 
-The memory read runs in parallel. The ``FILL`` pass waits for both the data
+The memory read runs in parallel. The miss pass pushes it into the
+tracker's read queue at its write stage, and the victim stage queues the
+SnpInv in the next cycle, so the read never waits for a holder and the snoop
+round trip hides under the memory latency. This is how the inclusive build
+handles every LLC victim, and how the non-inclusive build handles the filter
+victims described above. The ``FILL`` pass waits for both the data
 and the settled victim, then writes the new tag into the victim way, writes
 the line into the data array from the entry's slot, inserts its RRPV and
 grants E from the same slot.

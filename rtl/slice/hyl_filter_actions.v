@@ -1,12 +1,13 @@
 `include "hyl_defs.vh"
 
 // Action table of the non-inclusive build, where presence comes from the
-// snoop filter. A request first settles its filter way (a hit, a free way, or
-// a victim that it back-invalidates while holding the LLC way it will fill),
-// then fills the LLC if the line is absent, and only then snoops and grants.
-// Each step is one tracker phase, and the entry's filter state tells a pass
-// which step it ends. A maintenance transaction holds the line's LLC way and
-// filter way while its holders answer, and settles both in its last pass.
+// snoop filter. A request takes a filter way (a hit, a free way, or a victim
+// that it back-invalidates), fills the LLC if the line is absent, and then
+// snoops and grants, one tracker phase per step, with the entry's filter state
+// telling a pass which step it ends. A miss with a filter victim overlaps its
+// memory read with the SnpInv whenever the victim is the only line it may
+// write back, and otherwise settles the victim first. A maintenance
+// transaction holds the line's LLC way and filter way while its holders answer.
 module hyl_filter_actions (
     // Pass at decide
     input wire [   `HYL_PASS_W-1:0] d_kind,
@@ -169,6 +170,13 @@ module hyl_filter_actions (
 
   // The filter entry holds our line, or is a way that this entry owns
   wire owned = d_sf_state != SF_NONE;
+
+  // A miss overlaps its memory read with the filter victim's SnpInv when the
+  // victim is the only line it may have to write back. That holds when the
+  // fill replaces the victim's own LLC copy, or when the victim is outside
+  // the LLC and the way to fill is not dirty.
+  wire fill_way_dirty = d_vict_valid && d_vict_dirty;
+  wire overlap = !d_hit && (d_sf_vict_at_fill || (!d_sf_vict_in_llc && !fill_way_dirty));
 
   // Presence after the transaction
   reg [2:0] pmode;
@@ -334,6 +342,20 @@ module hyl_filter_actions (
             a_commit   = 1'b0;
             a_mem_read = 1'b1;
           end
+        end else if (is_read_shared && d_snp_data && d_snp_dirty && d_comp_mode) begin
+          // Dirty SnpShared data of a line that the LLC did not hold goes to
+          // memory. It is written into the way this entry filled, read back
+          // into a writeback buffer entry by a VICT pass and sent, and the
+          // FILL pass that follows grants from the slot and drops the way.
+          a_act            = `HYL_ACT_MISS;
+          a_lock           = 1'b1;
+          a_way_sel        = WAY_HELD;
+          a_llc_write      = 1'b1;
+          a_vict           = 1'b1;
+          a_vict_dirty     = 1'b1;
+          a_need_wb        = 1'b1;
+          a_sf_state_write = 1'b1;
+          a_sf_state       = SF_REDO;
         end else begin
           // Own snoops answered
           a_act            = `HYL_ACT_GRANT;
@@ -402,6 +424,19 @@ module hyl_filter_actions (
           a_tag_write = 1'b1;
           a_tag_valid = 1'b0;
           a_tag_dirty = 1'b0;
+        end else if (d_sf_state == SF_REDO) begin
+          // A ReadShared whose dirty snoop data has gone to memory
+          a_act            = `HYL_ACT_GRANT;
+          a_commit         = 1'b1;
+          a_deliver        = 1'b1;
+          a_tag_write      = 1'b1;
+          a_tag_valid      = 1'b0;
+          a_tag_dirty      = 1'b0;
+          a_sf_write       = 1'b1;
+          a_sf_touch       = 1'b1;
+          a_sf_state_write = 1'b1;
+          a_grant          = (owner_case && !d_snp_kept) ? `HYL_GRANT_E : `HYL_GRANT_F;
+          pmode            = owner_case ? MODE_OWNER_SHARE : MODE_SHARE;
         end else if (d_sf_state == SF_EVICT) begin
           // The victim is settled: its dirty data either went to memory or
           // comes from this entry's slot into the victim's own LLC way
@@ -426,10 +461,12 @@ module hyl_filter_actions (
           a_repl_valid = !d_fill_err;
           a_repl_op    = REPL_FILL;
           if (need_snoop) begin
+            // A ReadShared marks in comp_mode that the LLC did not hold its
+            // line, since it has no Comp to send
             a_act       = `HYL_ACT_SNOOP;
             a_snoop     = 1'b1;
             a_need_snpq = 1'b1;
-            a_comp      = upgrade_comp;
+            a_comp      = upgrade_comp || is_read_shared;
             if (is_read_shared && !upgrade_comp) begin
               a_snp_targets       = owner_case ? others : others & req_bit_of(d_fwd);
               a_snp_primary_valid = 1'b1;
@@ -634,9 +671,10 @@ module hyl_filter_actions (
           a_sf_way_sel     = SFW_VICTIM;
           a_sf_state_write = 1'b1;
           a_way_sel        = d_hit ? WAY_PASS : WAY_VICTIM;
-          if (d_sf_vict_at_fill) begin
-            // The victim's line sits in the way this miss fills, so its dirty
-            // data goes to memory like an LLC victim's, beside the memory read
+          if (overlap) begin
+            // The victim's line sits in the way this miss fills, or outside the
+            // LLC, so its dirty data goes to memory like an LLC victim's, beside
+            // the memory read
             a_act        = `HYL_ACT_MISS;
             a_mem_read   = 1'b1;
             a_repl_valid = 1'b1;
