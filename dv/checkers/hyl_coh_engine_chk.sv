@@ -26,7 +26,14 @@ module hyl_coh_engine_chk (
     input logic                              a_vict,
     input logic                              a_sf_write,
     input logic                              a_sf_reread,
-    input logic                              a_tag_write
+    input logic                              a_tag_write,
+    input logic                              d_hit,
+    input logic                              d_vict_valid,
+    input logic                              d_vict_dirty,
+    input logic                              d_sf_vict_in_llc,
+    input logic                              d_sf_vict_at_fill,
+    input logic                              d_sf_vict_excl,
+    input logic                              a_need_wb
 );
 
   localparam logic [`HYL_ACT_W-1:0] ACT_SNOOP = 3'd3;
@@ -75,6 +82,21 @@ module hyl_coh_engine_chk (
       a_sf_reread |-> ((a_act == ACT_MISS) || (a_act == ACT_SNOOP)) && !a_sf_write && !a_tag_write)
   else $error("hyl_coh_engine: filter victim read back by a %0d pass", d_kind);
 
+  // A miss reads memory beside a filter victim's SnpInv only when the victim
+  // is its one line to write back, so the victim's dirty data never needs an
+  // LLC way that a fill replaces
+  a_overlap_one_victim :
+  assert property (@(posedge clk) disable iff (rst)
+      a_sf_reread && a_mem_read |-> !d_hit &&
+      (d_sf_vict_at_fill || (!d_sf_vict_in_llc && !(d_vict_valid && d_vict_dirty))))
+  else $error("hyl_coh_engine: memory read beside a filter victim that is not the only victim");
+
+  a_overlap_reserves_wb :
+  assert property (@(posedge clk) disable iff (rst)
+      a_sf_reread && a_mem_read && d_sf_vict_excl |-> a_vict && a_need_wb)
+  else
+    $error("hyl_coh_engine: exclusive filter victim overlapped without a writeback buffer entry");
+
   a_victim_in_miss :
   assert property (@(posedge clk) disable iff (rst) a_vict |-> (a_act == ACT_MISS))
   else $error("hyl_coh_engine: victim work outside a miss");
@@ -89,29 +111,36 @@ module hyl_coh_engine_chk (
 endmodule
 
 bind hyl_coh_engine hyl_coh_engine_chk u_hyl_coh_engine_chk (
-    .clk         (clk),
-    .rst         (rst),
-    .snpq_take   (snpq_take),
-    .snpq_avail  (snpq_avail),
-    .job0_valid  (job0_valid),
-    .job0_targets(job0_targets),
-    .job1_valid  (job1_valid),
-    .job1_targets(job1_targets),
-    .used_reg    (used_reg),
-    .held_reg    (held_reg),
-    .m_snp_valid (m_snp_valid),
-    .m_snp_ready (m_snp_ready),
-    .m_snp_flit  (m_snp_flit),
-    .d_kind      (d_kind),
-    .d_agent     (d_agent),
-    .d_op        (d_op),
-    .a_act       (a_act),
-    .a_snoop     (a_snoop),
-    .a_need_snpq (a_need_snpq),
-    .a_mem_read  (a_mem_read),
-    .a_lock      (a_lock),
-    .a_vict      (a_vict),
-    .a_sf_write  (a_sf_write),
-    .a_sf_reread (a_sf_reread),
-    .a_tag_write (a_tag_write)
+    .clk              (clk),
+    .rst              (rst),
+    .snpq_take        (snpq_take),
+    .snpq_avail       (snpq_avail),
+    .job0_valid       (job0_valid),
+    .job0_targets     (job0_targets),
+    .job1_valid       (job1_valid),
+    .job1_targets     (job1_targets),
+    .used_reg         (used_reg),
+    .held_reg         (held_reg),
+    .m_snp_valid      (m_snp_valid),
+    .m_snp_ready      (m_snp_ready),
+    .m_snp_flit       (m_snp_flit),
+    .d_kind           (d_kind),
+    .d_agent          (d_agent),
+    .d_op             (d_op),
+    .a_act            (a_act),
+    .a_snoop          (a_snoop),
+    .a_need_snpq      (a_need_snpq),
+    .a_mem_read       (a_mem_read),
+    .a_lock           (a_lock),
+    .a_vict           (a_vict),
+    .a_sf_write       (a_sf_write),
+    .a_sf_reread      (a_sf_reread),
+    .a_tag_write      (a_tag_write),
+    .d_hit            (d_hit),
+    .d_vict_valid     (d_vict_valid),
+    .d_vict_dirty     (d_vict_dirty),
+    .d_sf_vict_in_llc (d_sf_vict_in_llc),
+    .d_sf_vict_at_fill(d_sf_vict_at_fill),
+    .d_sf_vict_excl   (d_sf_vict_excl),
+    .a_need_wb        (a_need_wb)
 );
