@@ -13,6 +13,13 @@
 `define HYL_NUM_MEM_PORTS 2
 `define HYL_SLICES_PER_PORT 4
 
+// The gate-level testbench's synthesis keeps the slice's commit hooks
+`ifdef HYL_GATE_HOOKS
+`define HYL_GATE_KEEP (* keep *)
+`else
+`define HYL_GATE_KEEP
+`endif
+
 `define HYL_PA_W 48
 `define HYL_LINE_W 42
 `define HYL_SET_W 10

@@ -88,21 +88,22 @@ module hyl_slice #(
       TAG_W + 2;
   localparam ROW_BITS = `HYL_WAYS * `HYL_RRPV_W;
 
-  // Verification hooks, read by the bound monitor only
+  // Verification hooks, read by the bound monitor and kept by the gate-level
+  // testbench's synthesis
   /* verilator lint_off UNUSEDSIGNAL */
-  wire commit_valid;
-  wire [5:0] commit_entry;
-  wire [`HYL_LINE_W-1:0] commit_line;
-  wire [`HYL_TXN_W-1:0] commit_txn;
-  wire [`HYL_AGENT_W-1:0] commit_agent;
-  wire [1:0] commit_grant;
-  wire [`HYL_NUM_CORES-1:0] commit_presence;
-  wire commit_excl;
-  wire commit_llc_dirty;
-  wire alloc_valid;
-  wire [5:0] alloc_entry;
-  wire retire_valid;
-  wire [5:0] retire_entry;
+  `HYL_GATE_KEEP wire commit_valid;
+  `HYL_GATE_KEEP wire [5:0] commit_entry;
+  `HYL_GATE_KEEP wire [`HYL_LINE_W-1:0] commit_line;
+  `HYL_GATE_KEEP wire [`HYL_TXN_W-1:0] commit_txn;
+  `HYL_GATE_KEEP wire [`HYL_AGENT_W-1:0] commit_agent;
+  `HYL_GATE_KEEP wire [1:0] commit_grant;
+  `HYL_GATE_KEEP wire [`HYL_NUM_CORES-1:0] commit_presence;
+  `HYL_GATE_KEEP wire commit_excl;
+  `HYL_GATE_KEEP wire commit_llc_dirty;
+  `HYL_GATE_KEEP wire alloc_valid;
+  `HYL_GATE_KEEP wire [5:0] alloc_entry;
+  `HYL_GATE_KEEP wire retire_valid;
+  `HYL_GATE_KEEP wire [5:0] retire_entry;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Tracker and pipeline
