@@ -23,7 +23,16 @@ SYNTH_CELL_LIBS := $(addprefix $(ASAP7_LIB)/asap7sc7p5t_, \
 	OA_RVT_SS_nldm_211120.lib.gz \
 	SEQ_RVT_SS_nldm_220123.lib \
 	SIMPLE_RVT_SS_nldm_211120.lib.gz)
+# A run is ended after SYNTH_TIMEOUT seconds. Its exit status goes to
+# exit.txt whatever it is, and the report fails on any status but 0, so a run
+# that the kernel killed for memory (137) or that timed out (124) fails the
+# target instead of leaving a cut report behind.
 SYNTH_THREADS ?= 2
-SYNTH = SYNTH_LIBS="$(SYNTH_CELL_LIBS) $(MACRO_LIBS)" SYNTH_THREADS=$(SYNTH_THREADS) \
-	gatesyn tools/synth.tcl $(1) $(2) $(3) "$(4)" $(5) $(6) > $(6).log 2>&1 \
-	|| { tail -n 20 $(6).log; exit 1; }
+SYNTH_TIMEOUT ?= 7200
+SYNTH = status=0; SYNTH_KEEP="$(SYNTH_KEEP)" SYNTH_LIBS="$(SYNTH_CELL_LIBS) $(MACRO_LIBS)" \
+	SYNTH_THREADS=$(SYNTH_THREADS) timeout --kill-after=60 $(SYNTH_TIMEOUT) \
+	gatesyn tools/synth.tcl $(1) $(2) $(3) "$(4)" $(5) $(6) > $(6).log 2>&1 || status=$$?; \
+	echo "exit $$status" > $(6)/exit.txt; \
+	if [ $$status -ne 0 ]; then tail -n 20 $(6).log; \
+	echo "synthesis into $(6) ended with status $$status$$(test $$status -gt 128 \
+	&& echo ", signal $$((status - 128))")$$(test $$status -eq 124 && echo ", time-out")"; exit 1; fi
