@@ -114,25 +114,31 @@ model:
 SYNTH_UNITS := syn/units.tsv
 SYNTH_REPAIR_SDC := syn/hyl_llc_repair.sdc
 SYNTH_RUNS := $(BUILDS) $(addsuffix -repair,$(BUILDS))
+# Each run takes about 6.5 GB (tools/README.rst)
+SYNTH_JOBS ?= 2
 .PHONY: $(addprefix synth-run-,$(SYNTH_RUNS))
 
+# Every run goes on when another fails, and the report then names each run
+# that did not finish.
 synth:
-	$(MAKE) --no-print-directory -j 2 $(addprefix synth-run-,$(SYNTH_RUNS))
-	python3 syn/synth_report.py --units $(SYNTH_UNITS) --dir $(BUILD_DIR)/synth $(BUILDS)
+	status=0; $(MAKE) --no-print-directory -k -j $(SYNTH_JOBS) $(addprefix synth-run-,$(SYNTH_RUNS)) || status=1; \
+	python3 syn/synth_report.py --units $(SYNTH_UNITS) --dir $(BUILD_DIR)/synth $(BUILDS) || status=1; \
+	exit $$status
 
 $(addprefix synth-,$(BUILDS)): synth-%:
-	$(MAKE) --no-print-directory -j 2 synth-run-$* synth-run-$*-repair
-	python3 syn/synth_report.py --units $(SYNTH_UNITS) --dir $(BUILD_DIR)/synth $*
+	status=0; $(MAKE) --no-print-directory -k -j $(SYNTH_JOBS) synth-run-$* synth-run-$*-repair || status=1; \
+	python3 syn/synth_report.py --units $(SYNTH_UNITS) --dir $(BUILD_DIR)/synth $* || status=1; \
+	exit $$status
 
 $(addprefix synth-run-,$(BUILDS)): synth-run-%: $(FILELIST) $(SDC) $(SYNTH_UNITS)
 	rm -rf $(BUILD_DIR)/synth/$* && mkdir -p $(BUILD_DIR)/synth/$* && date +%s > $(BUILD_DIR)/synth/$*/started
-	SYNTH_KEEP="$(SYNTH_KEEP)" $(call SYNTH,$(TOP),$(FILELIST),$(inclusive_$*),$(SDC),$(SYNTH_UNITS),$(BUILD_DIR)/synth/$*)
+	$(call SYNTH,$(TOP),$(FILELIST),$(inclusive_$*),$(SDC),$(SYNTH_UNITS),$(BUILD_DIR)/synth/$*)
 	echo "wall $$(( $$(date +%s) - $$(cat $(BUILD_DIR)/synth/$*/started) ))" > $(BUILD_DIR)/synth/$*/wall.txt
 
 $(addprefix synth-run-,$(addsuffix -repair,$(BUILDS))): synth-run-%-repair: $(FILELIST) $(SDC) $(SYNTH_REPAIR_SDC) $(SYNTH_UNITS)
 	rm -rf $(BUILD_DIR)/synth/$*-repair && mkdir -p $(BUILD_DIR)/synth/$*-repair \
 		&& date +%s > $(BUILD_DIR)/synth/$*-repair/started
-	SYNTH_KEEP="$(SYNTH_KEEP)" $(call SYNTH,$(TOP),$(FILELIST),$(inclusive_$*),$(SDC) $(SYNTH_REPAIR_SDC),$(SYNTH_UNITS),$(BUILD_DIR)/synth/$*-repair)
+	$(call SYNTH,$(TOP),$(FILELIST),$(inclusive_$*),$(SDC) $(SYNTH_REPAIR_SDC),$(SYNTH_UNITS),$(BUILD_DIR)/synth/$*-repair)
 	echo "wall $$(( $$(date +%s) - $$(cat $(BUILD_DIR)/synth/$*-repair/started) ))" > $(BUILD_DIR)/synth/$*-repair/wall.txt
 
 # One slice at reduced capacity (tools/pnr.mk), placed, routed, timed at both

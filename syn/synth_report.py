@@ -159,7 +159,7 @@ def parse_results(path):
         if not match:
             raise ReportError(f"{path}: cannot parse '{line}'")
         results[match.group(1)] = match.group(2)
-    for field in ("registers", "worst slack", "total negative slack"):
+    for field in ("cells", "registers", "area", "worst slack", "total negative slack", "cpu", "peak memory"):
         if field not in results:
             raise ReportError(f"{path}: no {field}")
     return results
@@ -184,15 +184,56 @@ def parse_flops(path):
     return flops
 
 
-def read_run(folder):
+def check_finished(folder):
+    """A run counts only when it exited with 0 and wrote its netlist to the end."""
+    exit_file = folder / "exit.txt"
+    if not exit_file.is_file():
+        raise ReportError(f"{folder}: the run left no exit status, so it was stopped or never started")
+    fields = exit_file.read_text().split()
+    if len(fields) != 2 or fields[0] != "exit" or not fields[1].isdigit():
+        raise ReportError(f"{exit_file}: cannot parse '{exit_file.read_text().strip()}'")
+    status = int(fields[1])
+    if status != 0:
+        reason = ""
+        if status == 124:
+            reason = " (time-out)"
+        elif status == 137:
+            reason = " (SIGKILL, as from the out-of-memory killer)"
+        elif status > 128:
+            reason = f" (signal {status - 128})"
+        raise ReportError(f"{folder}: the run ended with status {status}{reason}")
+    if not (folder / "wall.txt").is_file():
+        raise ReportError(f"{folder}: no run time, so the run did not finish")
+    netlists = list(folder.glob("*.v"))
+    if len(netlists) != 1:
+        raise ReportError(f"{folder}: expected one netlist, found {len(netlists)}")
+    with netlists[0].open("rb") as handle:
+        handle.seek(0, 2)
+        handle.seek(max(0, handle.tell() - 200))
+        tail = handle.read().decode(errors="replace").split()
+    if not tail or tail[-1] != "endmodule":
+        raise ReportError(f"{netlists[0]}: the netlist is cut short")
+
+
+def read_run(folder, unit_table):
+    check_finished(folder)
     units, design = parse_units_timing(folder / "units_timing.txt")
+    for unit in unit_table:
+        if unit["name"] not in units:
+            raise ReportError(f"{folder / 'units_timing.txt'}: no section for {unit['name']}")
+    flops = parse_flops(folder / "units_flops.txt")
+    if not flops:
+        raise ReportError(f"{folder / 'units_flops.txt'}: no flops")
+    wall = read_lines(folder / "wall.txt")
+    if len(wall) != 1 or len(wall[0].split()) != 2 or not wall[0].split()[1].isdigit():
+        raise ReportError(f"{folder / 'wall.txt'}: cannot parse")
     return {
         "units": units,
         "design": design,
         "results": parse_results(folder / "results.txt"),
         "estimate": parse_estimate(folder / "estimate.txt"),
-        "flops": parse_flops(folder / "units_flops.txt"),
-        "wall": read_lines(folder / "wall.txt")[0].split()[1] if (folder / "wall.txt").is_file() else None,
+        "flops": flops,
+        "wall": wall[0].split()[1],
     }
 
 
@@ -201,8 +242,8 @@ def slack_text(value):
 
 
 def report_build(build, unit_table, synth_dir, out):
-    base = read_run(synth_dir / build)
-    repair = read_run(synth_dir / f"{build}-repair")
+    base = read_run(synth_dir / build, unit_table)
+    repair = read_run(synth_dir / f"{build}-repair", unit_table)
     failed = []
 
     def check_units(run, label):
@@ -330,10 +371,16 @@ def main():
     failed = []
     try:
         unit_table = read_units(args.units)
-        for build in args.builds:
-            failed += report_build(build, unit_table, args.dir, out)
     except ReportError as error:
+        unit_table = None
         failed.append(str(error))
+    for build in args.builds if unit_table is not None else []:
+        try:
+            failed += report_build(build, unit_table, args.dir, out)
+        except ReportError as error:
+            failed.append(str(error))
+            out.append(f"Build {build}: no report, {error}")
+            out.append("")
     text = "\n".join(out)
     print(text)
     (args.dir / "summary.txt").write_text(text + "\n")
