@@ -4,10 +4,12 @@
 comma := ,
 space := $(empty) $(empty)
 
-PNR_DIR ?= $(BUILD_DIR)/pnr
-PNR_CORES ?= 2
+# Build of the slice: make pnr PNR_BUILD=noninc
+PNR_BUILD ?= inc
+PNR_DIR ?= $(BUILD_DIR)/pnr/$(PNR_BUILD)
+PNR_CORES ?= 4
 PNR_TOP := hyl_slice
-PNR_PARAMETERS ?= SLICE_ID=0,INCLUSIVE=1,SET_W=5
+PNR_PARAMETERS ?= SLICE_ID=0,INCLUSIVE=$(inclusive_$(PNR_BUILD)),SET_W=5
 PNR_CONFIG := syn/config.mk
 PNR_SDC := syn/hyl_slice.sdc
 
@@ -18,22 +20,25 @@ PNR_FLOW_DIR := $(PNR_ROOT)/flow
 PNR_RESULTS := $(PNR_FLOW_DIR)/results/asap7/$(PNR_TOP)/base
 PNR_EQ_DIR := $(PNR_ROOT)/eqcheck
 
+# Synthesis reads every macro of the platform. The macros that its netlist
+# holds are listed in PNR_MACRO_LIST, which the flow reads as SLICE_MACROS.
 ASAP7_DIR := $(FLOW_HOME)/platforms/asap7
-PNR_MACROS := fakeram7_256x256 fakeram7_256x32 fakeregfile_64x64 fakeregfile_32x46
-PNR_MACRO_LIBS := $(foreach macro,$(PNR_MACROS),$(ASAP7_DIR)/lib/NLDM/$(macro).lib)
+PNR_MACRO_LIBS := $(MACRO_LIBS)
+PNR_MACRO_LIST := $(PNR_ROOT)/macros.txt
 
 # Synthesis at the slow corner, with the flow's technology and cell LEF
 PNR_SYNTH = SYNTH_LIBS="$(SYNTH_CELL_LIBS) $(PNR_MACRO_LIBS)" SYNTH_THREADS=$(PNR_CORES) \
 	TECH_LEF=$(ASAP7_DIR)/lef/asap7_tech_1x_201209.lef \
 	SC_LEF=$(ASAP7_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef \
-	MACRO_LEFS="$(foreach macro,$(PNR_MACROS),$(ASAP7_DIR)/lef/$(macro).lef)" \
-	gatesyn tools/pnr_synth.tcl $(PNR_TOP) $(FILELIST) $(PNR_PARAMETERS) $(PNR_SDC) $(PNR_SYNTH_DIR)
+	MACRO_LEFS="$(foreach macro,$(MACROS),$(ASAP7_DIR)/lef/$(macro).lef)" \
+	gatesyn tools/pnr_synth.tcl $(PNR_TOP) $(FILELIST) $(PNR_PARAMETERS) $(PNR_SDC) $(PNR_SYNTH_DIR) \
+	> $(PNR_ROOT)/synth.log 2>&1 || { tail -n 20 $(PNR_ROOT)/synth.log; exit 1; }
 
 # The stock flow with laypnr in place of openroad
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) WORK_HOME=$(PNR_FLOW_DIR) \
 	NUM_CORES=$(PNR_CORES) OPENROAD_EXE=$(shell command -v laypnr) \
-	SYNTH_NETLIST_FILES=$(PNR_NETLIST)
+	SYNTH_NETLIST_FILES=$(PNR_NETLIST) SLICE_MACROS="$$(cat $(PNR_MACRO_LIST))"
 
 # Sign-off figures of the routed design, from syn/pnr_signoff.tcl
 PNR_SIGNOFF = $(PNR_FLOW) -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc run \
@@ -56,5 +61,5 @@ PNR_GATE_TB ?= dv/gate/tb_slice_reset.sv
 ASAP7_CELL_MODELS := $(wildcard $(ASAP7_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) \
 	$(ASAP7_DIR)/verilog/stdcell/empty.v
 PNR_GATE_SIM = poppy sim -nospecify --threads 1 --seed 1 --top $(basename $(notdir $(PNR_GATE_TB))) \
-	+incdir+rtl/include $(ASAP7_CELL_MODELS) $(foreach macro,$(PNR_MACROS),dv/sram_models/$(macro).v) \
+	+incdir+rtl/include $(ASAP7_CELL_MODELS) $$(printf 'dv/sram_models/%s.v ' $$(cat $(PNR_MACRO_LIST))) \
 	$(1) $(PNR_GATE_TB)
