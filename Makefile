@@ -47,7 +47,7 @@ export SIM_BUILD SIM_RUN SIM_RANDOM_INIT
 # slang waivers are the lines "// slang -Wno-NAME: reason" of the waiver file
 SLANG_WAIVERS = $(shell sed -n 's|^// slang \(-Wno-[a-z0-9-]*\):.*|\1|p' $(WAIVERS) 2>/dev/null)
 
-.PHONY: all lint test regress elab model synth pnr mutants coverage formal clean
+.PHONY: all lint test regress elab model synth pnr pnr-all mutants coverage formal clean
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix synth-,$(BUILDS))
 
 all: lint test elab
@@ -141,9 +141,10 @@ $(addprefix synth-run-,$(addsuffix -repair,$(BUILDS))): synth-run-%-repair: $(FI
 	$(call SYNTH,$(TOP),$(FILELIST),$(inclusive_$*),$(SDC) $(SYNTH_REPAIR_SDC),$(SYNTH_UNITS),$(BUILD_DIR)/synth/$*-repair)
 	echo "wall $$(( $$(date +%s) - $$(cat $(BUILD_DIR)/synth/$*-repair/started) ))" > $(BUILD_DIR)/synth/$*-repair/wall.txt
 
-# One slice at reduced capacity (tools/pnr.mk), placed, routed, timed at both
-# corners and proved equal to its RTL. Every figure is written before any is
-# judged, and one that is missing fails.
+# One slice at reduced capacity (tools/pnr.mk) of the build PNR_BUILD (inc by
+# default), placed, routed, timed at both corners and proved equal to its
+# RTL. Every figure is written before any is judged, and one that is missing
+# fails.
 PNR_FIGURES := WC_setup_wns WC_hold_wns BC_setup_wns BC_hold_wns \
 	WC_setup_tns WC_hold_tns BC_setup_tns BC_hold_tns unrouted_nets drc_violations equivalence_faults \
 	synthesized_reset_faults routed_reset_faults
@@ -151,6 +152,8 @@ PNR_FIGURES := WC_setup_wns WC_hold_wns BC_setup_wns BC_hold_wns \
 pnr: $(FILELIST) $(PNR_CONFIG) $(PNR_SDC) syn/pnr_signoff.tcl
 	rm -rf $(PNR_DIR) && mkdir -p $(PNR_DIR) && date +%s > $(PNR_ROOT)/started
 	$(PNR_SYNTH)
+	grep -ohE '\bfake(ram7?|regfile)_[0-9]+x[0-9]+\b' $(PNR_NETLIST) | sort -u | tr '\n' ' ' > $(PNR_MACRO_LIST)
+	@echo "macros: $$(cat $(PNR_MACRO_LIST))"
 	$(PNR_FLOW) finish
 	$(PNR_SIGNOFF)
 	rm -rf $(PNR_EQ_DIR) && mkdir -p $(PNR_EQ_DIR)/in
@@ -171,6 +174,12 @@ pnr: $(FILELIST) $(PNR_CONFIG) $(PNR_SDC) syn/pnr_signoff.tcl
 			if (!(names[i] in value)) {print "pnr: no figure for " names[i]; failed = 1} \
 			else if (value[names[i]] + 0 != 0) {print "pnr: " names[i] " is " value[names[i]]; failed = 1} } \
 		exit failed}' $(PNR_ROOT)/signoff.txt
+
+# Both builds, one after the other, because a layout takes up to 9 GB
+pnr-all:
+	status=0; for build in $(BUILDS); do \
+		$(MAKE) --no-print-directory pnr PNR_BUILD=$$build || status=1; \
+	done; exit $$status
 
 mutants: dv/mutants/mutants.tsv
 	python3 dv/mutants/run.py --table $< --units "$(MUTANT_UNITS)" --ids "$(MUTANT_IDS)" \

@@ -8,9 +8,9 @@ export PLATFORM = asap7
 # through SYNTH_NETLIST_FILES
 export SDC_FILE = $(DESIGN_DIR)/hyl_slice.sdc
 
-# Macros of a slice with 32 sets (SET_W = 5): data and check banks, the two
-# halves of the line buffer, and its fill and writeback halves
-SLICE_MACROS = fakeram7_256x256 fakeram7_256x32 fakeregfile_64x64 fakeregfile_32x46
+# Macros of the slice. The make target passes those that the synthesized
+# netlist holds, and the list below is the inclusive build's at 32 sets.
+SLICE_MACROS ?= fakeram7_256x256 fakeram7_256x32 fakeregfile_64x64 fakeregfile_32x46
 export ADDITIONAL_LEFS = $(foreach macro,$(SLICE_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(SLICE_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*

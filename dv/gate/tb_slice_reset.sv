@@ -5,6 +5,8 @@ module tb_slice_reset;
 
   localparam RESET_CYCLES = 300;
   localparam WATCH_CYCLES = 200;
+  localparam SET_W = 5;
+  localparam FILTER_WAYS = 12;
 
   reg clk = 1'b0;
   reg rst = 1'b1;
@@ -35,6 +37,7 @@ module tb_slice_reset;
   wire [1:0] ecc_err_bank;
   wire [12:0] ecc_err_row;
   wire mem_wr_err;
+  wire maint_done;
 
   hyl_slice dut (
       .clk              (clk),
@@ -84,6 +87,16 @@ module tb_slice_reset;
       .cfg_io_mask      ({{(`HYL_WAYS - 2) {1'b0}}, 2'b11}),
       .cfg_repl_mode    (2'd0),
       .cfg_mask_update  (1'b0),
+      .maint_start      (1'b0),
+      .maint_flush      (1'b0),
+      .maint_range      (1'b0),
+      .maint_first_set  ({SET_W{1'b0}}),
+      .maint_last_set   ({SET_W{1'b0}}),
+      .maint_llc_ways   ({`HYL_WAYS{1'b0}}),
+      .maint_filter_ways({FILTER_WAYS{1'b0}}),
+      .maint_first_line ({`HYL_LINE_W{1'b0}}),
+      .maint_last_line  ({`HYL_LINE_W{1'b0}}),
+      .maint_done       (maint_done),
       .evt              (evt),
       .ecc_err_valid    (ecc_err_valid),
       .ecc_err_bank     (ecc_err_bank),
@@ -91,10 +104,10 @@ module tb_slice_reset;
       .mem_wr_err       (mem_wr_err)
   );
 
-  wire [`HYL_NUM_AGENTS+`HYL_EVT_W+12:0] control = {
+  wire [`HYL_NUM_AGENTS+`HYL_EVT_W+13:0] control = {
     init_done, s_req_ready, s_ursp_ready, s_srsp_ready, s_udat_ready,
     m_snp_valid, m_drsp_valid, m_ddat_req, m_ddat_valid, m_mem_rd_valid,
-    s_mem_rdata_ready, m_mem_wr_valid, evt, ecc_err_valid, mem_wr_err
+    s_mem_rdata_ready, m_mem_wr_valid, maint_done, evt, ecc_err_valid, mem_wr_err
   };
 
   integer cycle;
