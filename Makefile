@@ -33,6 +33,7 @@ MUTANT_IDS ?= M002,M003,M006,M010,M016,M018,M020,M023,M024,M026,M027,M028,M030,M
 
 include tools/tools.mk
 include tools/pnr.mk
+include tools/gate.mk
 
 # Verilator in place of the simulator: make test SIMULATOR=verilator
 ifeq ($(SIMULATOR),verilator)
@@ -47,7 +48,8 @@ export SIM_BUILD SIM_RUN SIM_RANDOM_INIT
 # slang waivers are the lines "// slang -Wno-NAME: reason" of the waiver file
 SLANG_WAIVERS = $(shell sed -n 's|^// slang \(-Wno-[a-z0-9-]*\):.*|\1|p' $(WAIVERS) 2>/dev/null)
 
-.PHONY: all lint test regress elab model synth pnr pnr-all mutants coverage formal clean
+.PHONY: all lint test regress elab model synth pnr pnr-all gate-test mutants coverage formal clean
+.PHONY: $(addprefix gate-test-,$(BUILDS))
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix synth-,$(BUILDS))
 
 all: lint test elab
@@ -179,6 +181,36 @@ pnr: $(FILELIST) $(PNR_CONFIG) $(PNR_SDC) syn/pnr_signoff.tcl
 pnr-all:
 	status=0; for build in $(BUILDS); do \
 		$(MAKE) --no-print-directory pnr PNR_BUILD=$$build || status=1; \
+	done; exit $$status
+
+# Top-level tests on a synthesized netlist of the whole top at SET_W = 5
+# (tools/gate.mk), outside CI. Each test runs with the first line of
+# dv/tests/tests.list that names it in the build.
+GATE_TESTS ?= t_smoke t_hit_latency t_random_shared
+
+gate-test:
+	status=0; for build in $(BUILDS); do \
+		$(MAKE) --no-print-directory gate-test-$$build || status=1; \
+	done; exit $$status
+
+$(addprefix gate-test-,$(BUILDS)): gate-test-%: $(FILELIST) $(SDC) dv/gate/gate_shim.py dv/tb/tb.f
+	rm -rf $(GATE_DIR)/$* && mkdir -p $(GATE_DIR)/$*
+	$(call GATE_SYNTH,$*,$(GATE_DIR)/$*/synth)
+	python3 dv/gate/gate_shim.py --netlist $(GATE_DIR)/$*/synth/$(TOP).v --defines rtl/include/hyl_defs.vh \
+		--inclusive $(inclusive_$*) --out-netlist $(GATE_DIR)/$*/netlist.v --out-shim $(GATE_DIR)/$*/shim.sv
+	{ echo +incdir+rtl/include; printf '%s\n' $(ASAP7_CELL_MODELS) dv/sram_models/*.v; \
+		echo $(GATE_DIR)/$*/netlist.v; echo $(GATE_DIR)/$*/shim.sv; \
+		grep -v -e '^-f ' -e '^dv/checkers/' dv/tb/tb.f; } > $(GATE_DIR)/$*/gate.f
+	status=0; for test in $(GATE_TESTS); do \
+		line=$$(awk -v test=$$test -v build=$* '$$1 == test && $$2 == build {print; exit}' dv/tests/tests.list); \
+		if [ -z "$$line" ]; then echo "gate-test: no line for $$test in $*"; status=1; continue; fi; \
+		set -- $$line; seed=$$3; shift 3; log=$(GATE_DIR)/$*/$$test.log; start=$$(date +%s); result=0; \
+		$(call GATE_SIM,$(GATE_DIR)/$*/gate.f,$(inclusive_$*),$$seed,+test=$$test +seed=$$seed "$$@",$$log) \
+			|| result=$$?; \
+		if [ $$result -eq 0 ] && ! grep -q "TEST PASSED" $$log; then result=1; fi; \
+		echo "$$test $* seed $$seed exit $$result time $$(( $$(date +%s) - start )) s" \
+			| tee -a $(GATE_DIR)/$*/results.txt; \
+		if [ $$result -ne 0 ]; then tail -n 20 $$log; status=1; fi; \
 	done; exit $$status
 
 mutants: dv/mutants/mutants.tsv
