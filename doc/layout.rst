@@ -1,42 +1,51 @@
 Hauyne LLC layout
 =================
 
-``make pnr`` lays out one slice (``hyl_slice``, slice 0 of the inclusive
-build) at reduced capacity on ASAP7 and signs it off at the 2.5 ns clock. The
-full eight-slice design is only synthesized and timed (``make synth``). The
-tools behind each step are listed under ``tools/``.
+``make pnr`` lays out one slice (``hyl_slice``, slice 0) at reduced capacity
+on ASAP7 and signs it off at the 2.5 ns clock. ``PNR_BUILD`` picks the build
+(``inc`` by default, or ``noninc``), and ``make pnr-all`` lays out both, one
+after the other. The full eight-slice design is only synthesized and timed
+(``make synth``). The tools behind each step are listed under ``tools/``.
 
 Reduced capacity
 ----------------
 
 The layout run uses ``SET_W = 5``, which gives 32 sets of 16 ways (32 KiB)
 in place of the 1,024 sets of a full slice. Everything else in the slice keeps
-its full size: 32 tracker entries, eight writeback slots, the 48-slot line
-buffer, the pipeline and the memory handler.
+its full size: 32 tracker entries, eight writeback slots, the line buffer with
+its fill and writeback halves, the pipeline, the snoop filter of the
+non-inclusive build and the memory handler.
 
 The size was picked by what the RAM wrappers build. Arrays of up to 4,096 bits
 become flops, and larger ones become fakeram macros. At the full size a slice
 needs over 200 macros, which no run of tens of minutes can place. With 32
 sets, each tag column (8 x 48 bits) and each replacement row array fall under
 the limit and become flops, while the data and check banks and the line buffer
-still map to macros:
+still map to macros. The recipe lists the macros that the synthesized netlist
+holds, and hands that list to the flow, so a macro that the RTL adds is placed
+without an edit of the configuration:
 
-=====================  =====  ==============================================
-Macro                  Count  Use
-=====================  =====  ==============================================
-``fakeram7_256x256``   4      Data banks, 256 rows of 256 bits
-``fakeram7_256x32``    4      SECDED check bits of the data banks
-``fakeregfile_64x64``  8      Line buffer, two halves of four 64-bit columns
-=====================  =====  ==============================================
+=====================  =========  =============  ======================================
+Macro                  Inclusive  Non-inclusive  Use
+=====================  =========  =============  ======================================
+``fakeram7_256x256``   4          4              Data banks, 256 rows of 256 bits
+``fakeram7_256x32``    4          4              SECDED check bits of the data banks
+``fakeregfile_64x64``  8          8              Line buffer, two halves of four 64-bit
+                                                 columns
+``fakeregfile_32x46``  24         24             Fill and writeback halves of the line
+                                                 buffer on the memory side
+=====================  =========  =============  ======================================
 
-With 16 sets the check banks (128 x 32 bits) fall under the limit too, and
-the slice grows to about 160,000 cells against 147,000 with 32 sets. Larger
-sizes add flops until the tags move into macros at 512 sets, where the slice
-already needs about 140 macros.
+The snoop filter of the non-inclusive build keeps one column of 8 x 46 bits
+for each of its 12 ways in each of four banks at this size, so its 48 columns
+are flops, as the tag columns are. At the full size they become macros, which
+no layout run places.
 
-The slice has about 36,000 flops at this size. Roughly 25,000 of them hold
-the tag columns, which are macros at the full size, so the flop count here
-says nothing about the specification's limit of 8,000 flops a slice.
+The slice has about 36,000 flops at this size in the inclusive build and
+50,000 in the non-inclusive one. Roughly 25,000 of them hold the tag columns,
+and in the non-inclusive build another 18,000 hold the filter columns, which
+are macros at the full size. The flop count here therefore says nothing about
+the specification's limit of 8,000 flops a slice.
 
 Constraints
 -----------
@@ -61,9 +70,10 @@ Flow
 ----
 
 ``make pnr`` runs these steps in order, and all output goes to
-``build/pnr``:
+``build/pnr/<build>``:
 
-1. Synthesis of the slice at the slow corner, flat, into ``synth/hyl_slice.v``.
+1. Synthesis of the slice at the slow corner, flat, into ``synth/hyl_slice.v``,
+   and the list of the macros in that netlist (``macros.txt``).
 2. The stock OpenROAD-flow-scripts from that netlist to a routed and filled
    design, with ``syn/config.mk`` (45% core utilization, placement density
    0.55, a 2 um macro halo).
@@ -75,8 +85,8 @@ Flow
 5. ``tb_slice_reset`` on the synthesized and on the routed netlist, four-state
    from X, with the kit's cell models and the macro models. Reset is held for
    300 cycles with every valid input low, and every control output (valids,
-   readies, ``m_ddat_req``, ``init_done``, ``evt`` and the error pulses) must
-   be known on each of the 200 cycles that follow.
+   readies, ``m_ddat_req``, ``init_done``, ``maint_done``, ``evt`` and the
+   error pulses) must be known on each of the 200 cycles that follow.
 
 The target fails on any negative slack, unrouted net, rule violation,
 failed proof or unknown control output, and on any figure that is missing
@@ -85,44 +95,109 @@ from ``signoff.txt``.
 Results
 -------
 
-Measured by ``make pnr`` on two cores:
+Measured by ``make pnr PNR_BUILD=inc`` and ``make pnr PNR_BUILD=noninc``
+with four cores, on the RTL of commit 4bc7529:
 
-======================================  ======================================
-Figure                                  Result
-======================================  ======================================
-Cells after synthesis                   147,377 (36,042 flops)
-Cells after layout (no fill or taps)    173,934
-Macros                                  16
-Cell area                               38,608 um\ :sup:`2` (14,449 in macros)
-Die                                     286.3 x 286.3 um, 48.5% utilized
-Setup at WC: WNS, TNS, worst slack      0, 0, +133.7 ps
-Hold at WC: WNS, TNS, worst slack       0, 0, +34.1 ps
-Setup at BC: WNS, TNS, worst slack      0, 0, +870.5 ps
-Hold at BC: WNS, TNS, worst slack       0, 0, +19.9 ps
-Signal nets, unrouted                   176,633, 0
-Design rule violations                  0
-Equivalence, routed netlist and RTL     Equivalent
-Reset from X, synthesized netlist       Every control output known
-Reset from X, routed netlist            Every control output known
-Run time of ``make pnr``                10 minutes (6.5 in the flow)
-======================================  ======================================
+====================================  ==================  =====================
+Figure                                Inclusive           Non-inclusive
+====================================  ==================  =====================
+Cells after synthesis                 157,218             216,998
+Flops after synthesis                 36,317              50,040
+Cells after layout (no fill or taps)  191,750             266,773
+Macros                                40                  40
+Cell area (um\ :sup:`2`)              42,853              52,805
+Die (um), utilization                 299.7 x 299.7, 49%  330.4 x 330.4, 50%
+Setup at WC: WNS, TNS (ps)            0, 0                -36.2, -58.7 (missed)
+Setup at WC: worst slack (ps)         +47.4               -36.2
+Hold at WC: worst slack (ps)          +44.5               +29.9
+Setup at BC: worst slack (ps)         +815.8              +819.3
+Hold at BC: worst slack (ps)          +20.9               +21.4
+Signal nets                           195,682             270,714
+Unrouted nets                         0                   0
+Design rule violations                0                   0
+Equivalence, routed netlist and RTL   Equivalent          Equivalent
+Reset from X, synthesized netlist     Outputs known       Outputs known
+Reset from X, routed netlist          Outputs known       Outputs known
+Hold buffers                          17,858              28,729
+Run time of ``make pnr``              36 minutes          47 minutes
+Peak memory of one flow step          3.3 GB              4.2 GB
+====================================  ==================  =====================
 
-The closest setup path at WC runs from the input ``s_udat_flit[5]`` to
-``u_data_buffer.poison_reg[43]``, and the next is the output ``s_req_ready``
-(161 ps). Hold was the larger repair, with about 14,300 hold buffers in all,
-nearly all of them on input paths. The port delays count from the clock at
-the pin, while the registers see it after the clock tree, about 465 ps later
-at WC, so an input path with a 50 ps minimum delay needs padding to meet hold.
-That padding is also why the worst setup path starts at an input. In the full
+The non-inclusive build misses the slow corner, so its ``make pnr`` fails,
+and the inclusive build passes every check. Other simulations kept the
+machine at a load of 50 to 70 on eight cores during both runs, so the run
+times are long. The inclusive run before the snoop filter and the
+memory-side macros were added took 10 minutes on two cores.
+
+Three endpoints fail at WC in the non-inclusive build, all of them the state
+of a tracker entry (``u_tracker.g_entry[18].u_entry.state_reg[0]`` at
+-36.2 ps, entry 9 at -22.1 ps and entry 22 at -0.5 ps). The worst path
+starts at the input ``s_req_valid`` and reaches the entry's state through
+about 36 cells of logic: the request's acceptance, fanned out to 27 and 37
+loads, then a reduction (``OR4``) and a chain of six ``OA331`` cells, which
+is the search for the first free entry, and the entry's next-state logic. It
+also carries 38 hold buffers (about 1.1 ns), 21 of them right after the
+input, 9 in the middle and 8 just before the register, while the clock
+reaches the register 556 ps after the pin. The search depends on ``s_req_valid`` in the same cycle, so the fix
+belongs in the tracker's RTL: compute the one-hot choice of the next free
+entry a cycle early from registered state, or register the request at the
+slice input, which the flop budget of the non-inclusive slice does not
+allow without a saving elsewhere. The next endpoints after these three are
+the maintenance walker's ``cursor_way_reg`` (+18.1 ps).
+
+The closest setup path at WC in the inclusive build runs from the input
+``s_udat_flit[6]`` to the output ``s_udat_ready`` (+47.4 ps). The ready of
+the upstream data channel depends on the flit in the same cycle, through
+about 18 cells after 17 hold buffers on the input, so this is a path through
+the slice from port to port. The next are ``m_mem_rd_valid`` (+55.7 ps) and
+``evt[4]`` (+60.2 ps), and the closest register is the state of a tracker
+entry (``u_tracker.g_entry[23].u_entry.state_reg``, +75.4 ps), reached from
+the input ``s_srsp_flit[5]``.
+
+Hold was the larger repair, with the hold buffers of the table above nearly
+all on input paths. The port delays count from the clock at the pin, while
+the registers see it after the clock tree, so an input path with a 50 ps
+minimum delay needs padding to meet hold. That
+padding is also why the worst setup paths start at an input. In the full
 design the fabric's registers sit on the same tree, so these figures are
 pessimistic for the inputs and optimistic for the outputs.
 
 The equivalence check lets an unknown value of the RTL stand for any value
 (``golden_x: dont_care``), and registers are matched by function, not by
 name. The tracker reads its 40-entry arrays with indexes that can pass the
-last entry (``hyl_tracker.v`` lines 278 to 332, 395 and 588), where the RTL
-gives x and the netlist whatever its logic gives, and the check would
-otherwise fail on those reads alone.
+last entry, where the RTL gives x and the netlist whatever its logic gives,
+and the check would otherwise fail on those reads alone.
+
+Gate-level test of the top
+--------------------------
+
+``make gate-test`` synthesizes the whole top at ``SET_W = 5`` in each build,
+flat, and runs ``t_smoke``, ``t_hit_latency`` and the first seed of
+``t_random_shared`` from ``dv/tests/tests.list`` on the netlist, with the
+testbench ``tb_top`` as it is, the kit's cell models without timing and the
+project's SRAM models. The bound checkers of ``dv/checkers`` are left out,
+since the modules they bind to are gone. A test passes when the simulator
+exits with 0 and the log holds ``TEST PASSED``. The target runs outside CI.
+
+The testbench's commit monitor is bound into ``hyl_slice`` and reads the
+slice's commit, allocate and retire nets, and ``dv/gate/gate_shim.py``
+writes a wrapper that brings those nets of the flat netlist to a stand-in
+``hyl_slice`` in each ``g_slice`` scope. The stand-in data array has a
+``tb_flip`` task that fails the test, because a bit flip needs the RTL's
+arrays. A hook bit that the netlist does not hold fails the target with its
+name.
+
+We synthesized one inclusive slice at ``SET_W = 5`` with the same script
+on the RTL of commit 4bc7529. Synthesis dropped the commit fields that only
+the monitor reads (``commit_grant``, ``commit_presence``, ``commit_excl``,
+``commit_llc_dirty``) and the allocate nets, and renamed most of the rest
+after the ports that drive them, because nothing in the RTL keeps them. On
+that RTL the target would therefore stop at the wrapper. The same synthesis
+with a ``keep`` attribute on the slice's hook wires kept every hook bit under
+its own name, at a cost of 58 flops and about 2,000 cells a slice. The RTL
+should set that attribute under a define that only this target gives
+(``HYL_GATE_HOOKS``), so that it never reaches ``make synth``.
+``make gate-test`` itself has not been run, so its run time is not known.
 
 Synthesis of the full design
 ----------------------------
@@ -217,12 +292,11 @@ update.
 What was not run
 ----------------
 
-* No top-level test runs on a synthesized netlist. The top-level testbench
-  reads the slices' commit event and calls the data arrays' bit-flip task
-  through the hierarchy, and neither survives synthesis. The reset check above
-  covers the slice alone.
-* The non-inclusive build is not laid out. Its tags are 12 bits narrower, and
-  ``hyl_slice`` does not hold the snoop filter of that build yet.
+* No top-level test has run on a synthesized netlist, because the RTL does
+  not keep the nets that the commit monitor reads (see above). The reset
+  check covers the slice alone.
+* The snoop filter's columns are flops at ``SET_W = 5``, so no layout run
+  places the filter's macros of the full size.
 * Only slice 0 is laid out. The other slices differ in ``SLICE_ID`` alone.
 * The fast corner's XOR2 and XNOR2 cells carry a non-unate timing group from
   A to Y that the slow library lacks, and the timer passes it by. Those arcs
