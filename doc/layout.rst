@@ -192,12 +192,43 @@ on the RTL of commit 4bc7529. Synthesis dropped the commit fields that only
 the monitor reads (``commit_grant``, ``commit_presence``, ``commit_excl``,
 ``commit_llc_dirty``) and the allocate nets, and renamed most of the rest
 after the ports that drive them, because nothing in the RTL keeps them. On
-that RTL the target would therefore stop at the wrapper. The same synthesis
-with a ``keep`` attribute on the slice's hook wires kept every hook bit under
-its own name, at a cost of 58 flops and about 2,000 cells a slice. The RTL
+that RTL the target would therefore stop at the wrapper, which names the
+missing bits (the target itself was run only on the copy below). The same synthesis with
+a ``keep`` attribute on the slice's hook wires kept every hook bit under its
+own name, at a cost of 58 flops and about 2,000 cells a slice. The RTL
 should set that attribute under a define that only this target gives
 (``HYL_GATE_HOOKS``), so that it never reaches ``make synth``.
-``make gate-test`` itself has not been run, so its run time is not known.
+
+With that attribute added to a copy of the RTL of commit 4bc7529 (not part
+of the project), ``make gate-test-inc`` and ``make gate-test-noninc`` gave
+these results:
+
+================================  =====================  ======================
+Figure                            Inclusive              Non-inclusive
+================================  =====================  ======================
+Cells of the top after synthesis  1,414,046              1,907,944
+Flops of the top                  314,240                423,995
+Synthesis CPU time, peak memory   336 s, 4.8 GB          480 s, 5.4 GB
+``t_smoke`` (seed 1)              failed, 27 s           failed, 45 s
+``t_hit_latency`` (seed 1)        failed, 30 s           failed, 70 s
+``t_random_shared``               seed 21: failed, 93 s  seed 22: failed, 181 s
+Commits checked by the model      1,392                  1,374
+Reference-model errors            0 in every test        0 in every test
+Testbench errors                  1 in every test        1 in every test
+Run time of the target            about 6 minutes        about 11 minutes
+================================  =====================  ======================
+
+Every test fails on one check of the testbench alone. ``tb_top`` expects the
+first upstream credit no sooner than 256 cycles after reset
+(``INIT_CYCLES``), which is the tag initialization of 1,024 sets, while 32
+sets take 8 cycles, so the credit comes 9 cycles after reset. The reference
+model reported no error in any of these runs, and ``t_hit_latency`` measured
+15 cycles on the netlist in both builds, as on the RTL. The commit count is
+that of ``t_random_shared``. The testbench needs ``INIT_CYCLES`` to follow
+the set count of the design under test before these tests can pass.
+
+The target is outside CI, because its two builds take about 17 minutes on a
+loaded machine, against the ten minutes that CI aims at in all.
 
 Synthesis of the full design
 ----------------------------
@@ -292,9 +323,9 @@ update.
 What was not run
 ----------------
 
-* No top-level test has run on a synthesized netlist, because the RTL does
-  not keep the nets that the commit monitor reads (see above). The reset
-  check covers the slice alone.
+* No top-level test passes on a synthesized netlist. The RTL does not keep
+  the nets that the commit monitor reads, and the testbench's initialization
+  check assumes 1,024 sets (see above).
 * The snoop filter's columns are flops at ``SET_W = 5``, so no layout run
   places the filter's macros of the full size.
 * Only slice 0 is laid out. The other slices differ in ``SLICE_ID`` alone.
