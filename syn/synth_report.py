@@ -383,6 +383,7 @@ def main():
             out.append("")
     text = "\n".join(out)
     print(text)
+    args.dir.mkdir(parents=True, exist_ok=True)
     (args.dir / "summary.txt").write_text(text + "\n")
     for reason in failed:
         print(f"synth: {reason}", file=sys.stderr)
