@@ -33,6 +33,7 @@ MUTANT_IDS ?= M002,M003,M006,M010,M016,M018,M020,M023,M024,M026,M027,M028,M030,M
 
 include tools/tools.mk
 include tools/pnr.mk
+include tools/gate.mk
 
 # Verilator in place of the simulator: make test SIMULATOR=verilator
 ifeq ($(SIMULATOR),verilator)
@@ -47,7 +48,8 @@ export SIM_BUILD SIM_RUN SIM_RANDOM_INIT
 # slang waivers are the lines "// slang -Wno-NAME: reason" of the waiver file
 SLANG_WAIVERS = $(shell sed -n 's|^// slang \(-Wno-[a-z0-9-]*\):.*|\1|p' $(WAIVERS) 2>/dev/null)
 
-.PHONY: all lint test regress elab model synth pnr mutants coverage formal clean
+.PHONY: all lint test regress elab model synth pnr pnr-all gate-test mutants coverage formal clean
+.PHONY: $(addprefix gate-test-,$(BUILDS))
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix synth-,$(BUILDS))
 
 all: lint test elab
@@ -114,30 +116,37 @@ model:
 SYNTH_UNITS := syn/units.tsv
 SYNTH_REPAIR_SDC := syn/hyl_llc_repair.sdc
 SYNTH_RUNS := $(BUILDS) $(addsuffix -repair,$(BUILDS))
+# Each run takes about 6.5 GB (tools/README.rst)
+SYNTH_JOBS ?= 2
 .PHONY: $(addprefix synth-run-,$(SYNTH_RUNS))
 
+# Every run goes on when another fails, and the report then names each run
+# that did not finish.
 synth:
-	$(MAKE) --no-print-directory -j 2 $(addprefix synth-run-,$(SYNTH_RUNS))
-	python3 syn/synth_report.py --units $(SYNTH_UNITS) --dir $(BUILD_DIR)/synth $(BUILDS)
+	status=0; $(MAKE) --no-print-directory -k -j $(SYNTH_JOBS) $(addprefix synth-run-,$(SYNTH_RUNS)) || status=1; \
+	python3 syn/synth_report.py --units $(SYNTH_UNITS) --dir $(BUILD_DIR)/synth $(BUILDS) || status=1; \
+	exit $$status
 
 $(addprefix synth-,$(BUILDS)): synth-%:
-	$(MAKE) --no-print-directory -j 2 synth-run-$* synth-run-$*-repair
-	python3 syn/synth_report.py --units $(SYNTH_UNITS) --dir $(BUILD_DIR)/synth $*
+	status=0; $(MAKE) --no-print-directory -k -j $(SYNTH_JOBS) synth-run-$* synth-run-$*-repair || status=1; \
+	python3 syn/synth_report.py --units $(SYNTH_UNITS) --dir $(BUILD_DIR)/synth $* || status=1; \
+	exit $$status
 
 $(addprefix synth-run-,$(BUILDS)): synth-run-%: $(FILELIST) $(SDC) $(SYNTH_UNITS)
 	rm -rf $(BUILD_DIR)/synth/$* && mkdir -p $(BUILD_DIR)/synth/$* && date +%s > $(BUILD_DIR)/synth/$*/started
-	SYNTH_KEEP="$(SYNTH_KEEP)" $(call SYNTH,$(TOP),$(FILELIST),$(inclusive_$*),$(SDC),$(SYNTH_UNITS),$(BUILD_DIR)/synth/$*)
+	$(call SYNTH,$(TOP),$(FILELIST),$(inclusive_$*),$(SDC),$(SYNTH_UNITS),$(BUILD_DIR)/synth/$*)
 	echo "wall $$(( $$(date +%s) - $$(cat $(BUILD_DIR)/synth/$*/started) ))" > $(BUILD_DIR)/synth/$*/wall.txt
 
 $(addprefix synth-run-,$(addsuffix -repair,$(BUILDS))): synth-run-%-repair: $(FILELIST) $(SDC) $(SYNTH_REPAIR_SDC) $(SYNTH_UNITS)
 	rm -rf $(BUILD_DIR)/synth/$*-repair && mkdir -p $(BUILD_DIR)/synth/$*-repair \
 		&& date +%s > $(BUILD_DIR)/synth/$*-repair/started
-	SYNTH_KEEP="$(SYNTH_KEEP)" $(call SYNTH,$(TOP),$(FILELIST),$(inclusive_$*),$(SDC) $(SYNTH_REPAIR_SDC),$(SYNTH_UNITS),$(BUILD_DIR)/synth/$*-repair)
+	$(call SYNTH,$(TOP),$(FILELIST),$(inclusive_$*),$(SDC) $(SYNTH_REPAIR_SDC),$(SYNTH_UNITS),$(BUILD_DIR)/synth/$*-repair)
 	echo "wall $$(( $$(date +%s) - $$(cat $(BUILD_DIR)/synth/$*-repair/started) ))" > $(BUILD_DIR)/synth/$*-repair/wall.txt
 
-# One slice at reduced capacity (tools/pnr.mk), placed, routed, timed at both
-# corners and proved equal to its RTL. Every figure is written before any is
-# judged, and one that is missing fails.
+# One slice at reduced capacity (tools/pnr.mk) of the build PNR_BUILD (inc by
+# default), placed, routed, timed at both corners and proved equal to its
+# RTL. Every figure is written before any is judged, and one that is missing
+# fails.
 PNR_FIGURES := WC_setup_wns WC_hold_wns BC_setup_wns BC_hold_wns \
 	WC_setup_tns WC_hold_tns BC_setup_tns BC_hold_tns unrouted_nets drc_violations equivalence_faults \
 	synthesized_reset_faults routed_reset_faults
@@ -145,6 +154,8 @@ PNR_FIGURES := WC_setup_wns WC_hold_wns BC_setup_wns BC_hold_wns \
 pnr: $(FILELIST) $(PNR_CONFIG) $(PNR_SDC) syn/pnr_signoff.tcl
 	rm -rf $(PNR_DIR) && mkdir -p $(PNR_DIR) && date +%s > $(PNR_ROOT)/started
 	$(PNR_SYNTH)
+	grep -ohE '\bfake(ram7?|regfile)_[0-9]+x[0-9]+\b' $(PNR_NETLIST) | sort -u | tr '\n' ' ' > $(PNR_MACRO_LIST)
+	@echo "macros: $$(cat $(PNR_MACRO_LIST))"
 	$(PNR_FLOW) finish
 	$(PNR_SIGNOFF)
 	rm -rf $(PNR_EQ_DIR) && mkdir -p $(PNR_EQ_DIR)/in
@@ -165,6 +176,42 @@ pnr: $(FILELIST) $(PNR_CONFIG) $(PNR_SDC) syn/pnr_signoff.tcl
 			if (!(names[i] in value)) {print "pnr: no figure for " names[i]; failed = 1} \
 			else if (value[names[i]] + 0 != 0) {print "pnr: " names[i] " is " value[names[i]]; failed = 1} } \
 		exit failed}' $(PNR_ROOT)/signoff.txt
+
+# Both builds, one after the other, because a layout takes up to 9 GB
+pnr-all:
+	status=0; for build in $(BUILDS); do \
+		$(MAKE) --no-print-directory pnr PNR_BUILD=$$build || status=1; \
+	done; exit $$status
+
+# Top-level tests on a synthesized netlist of the whole top at SET_W = 5
+# (tools/gate.mk), outside CI. Each test runs with the first line of
+# dv/tests/tests.list that names it in the build.
+GATE_TESTS ?= t_smoke t_hit_latency t_random_shared
+
+gate-test:
+	status=0; for build in $(BUILDS); do \
+		$(MAKE) --no-print-directory gate-test-$$build || status=1; \
+	done; exit $$status
+
+$(addprefix gate-test-,$(BUILDS)): gate-test-%: $(FILELIST) $(SDC) dv/gate/gate_shim.py dv/tb/tb.f
+	rm -rf $(GATE_DIR)/$* && mkdir -p $(GATE_DIR)/$*
+	$(call GATE_SYNTH,$*,$(GATE_DIR)/$*/synth)
+	python3 dv/gate/gate_shim.py --netlist $(GATE_DIR)/$*/synth/$(TOP).v --defines rtl/include/hyl_defs.vh \
+		--inclusive $(inclusive_$*) --out-netlist $(GATE_DIR)/$*/netlist.v --out-shim $(GATE_DIR)/$*/shim.sv
+	{ echo +incdir+rtl/include; printf '%s\n' $(ASAP7_CELL_MODELS) dv/sram_models/*.v; \
+		echo $(GATE_DIR)/$*/netlist.v; echo $(GATE_DIR)/$*/shim.sv; \
+		grep -v -e '^-f ' -e '^dv/checkers/' dv/tb/tb.f; } > $(GATE_DIR)/$*/gate.f
+	status=0; for test in $(GATE_TESTS); do \
+		line=$$(awk -v test=$$test -v build=$* '$$1 == test && $$2 == build {print; exit}' dv/tests/tests.list); \
+		if [ -z "$$line" ]; then echo "gate-test: no line for $$test in $*"; status=1; continue; fi; \
+		set -- $$line; seed=$$3; shift 3; log=$(GATE_DIR)/$*/$$test.log; start=$$(date +%s); result=0; \
+		$(call GATE_SIM,$(GATE_DIR)/$*/gate.f,$(inclusive_$*),$$seed,+test=$$test +seed=$$seed "$$@",$$log) \
+			|| result=$$?; \
+		if [ $$result -eq 0 ] && ! grep -q "TEST PASSED" $$log; then result=1; fi; \
+		echo "$$test $* seed $$seed exit $$result time $$(( $$(date +%s) - start )) s" \
+			| tee -a $(GATE_DIR)/$*/results.txt; \
+		if [ $$result -ne 0 ]; then tail -n 20 $$log; status=1; fi; \
+	done; exit $$status
 
 mutants: dv/mutants/mutants.tsv
 	python3 dv/mutants/run.py --table $< --units "$(MUTANT_UNITS)" --ids "$(MUTANT_IDS)" \
