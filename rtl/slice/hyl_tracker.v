@@ -227,16 +227,20 @@ module hyl_tracker #(
     udat_src[`HYL_AGENT_W-1], udat_body[`HYL_UDAT_SLICE]
   };
 
-  // Request allocation
+  // Request allocation. The lowest free entry is also kept one-hot, so the
+  // late request valid meets a single gate in front of each entry.
   reg [`HYL_ENTRY_W-1:0] free_index;
+  reg [NUM_ENT-1:0] free_first;
   reg free_any;
   always @(*) begin
     free_index = {`HYL_ENTRY_W{1'b0}};
+    free_first = {NUM_ENT{1'b0}};
     free_any   = 1'b0;
-    for (i = NUM_ENT - 1; i >= 0; i = i - 1) begin
-      if (!e_valid[i]) begin
-        free_index = i[`HYL_ENTRY_W-1:0];
-        free_any   = 1'b1;
+    for (i = 0; i < NUM_ENT; i = i + 1) begin
+      if (!e_valid[i] && !free_any) begin
+        free_index    = i[`HYL_ENTRY_W-1:0];
+        free_first[i] = 1'b1;
+        free_any      = 1'b1;
       end
     end
   end
@@ -884,7 +888,7 @@ module hyl_tracker #(
       localparam [`HYL_CORE_W-1:0] CORE = ID[`HYL_CORE_W-1:0];
 
       wire alloc_here = IS_WB ? (ursp_alloc && (ursp_core == CORE)) :
-          (entry_alloc && (free_index == ID[`HYL_ENTRY_W-1:0]));
+          (entry_alloc && free_first[ID[`HYL_ENTRY_W-1:0]]);
       wire [`HYL_LINE_W-1:0] alloc_line = IS_WB ? ursp_body[`HYL_URSP_LINE] : new_line;
       wire [`HYL_AGENT_W-1:0] alloc_agent = IS_WB ? ursp_src : new_agent;
       wire [2:0] alloc_op = IS_WB ? {1'b0, ursp_op} : new_op;
