@@ -8,7 +8,9 @@
 `endif
 
 module tb_top #(
-    parameter int INCLUSIVE = `HYL_TB_INCLUSIVE
+    parameter int INCLUSIVE = `HYL_TB_INCLUSIVE,
+    // Sets per slice of the design under test, smaller for a reduced netlist
+    parameter int SET_W = `HYL_SET_W
 );
 
   import hyl_tb_pkg::*;
@@ -17,7 +19,7 @@ module tb_top #(
   localparam int CORES = `HYL_NUM_CORES;
   localparam int PORTS = `HYL_NUM_MEM_PORTS;
   localparam int WAYS = `HYL_WAYS;
-  localparam int INIT_CYCLES = 256;
+  localparam int INIT_CYCLES = 1 << (SET_W - `HYL_BANK_W);
   localparam int HIT_LATENCY_TARGET = 18;
   localparam real UNIFORM_HIT_TARGET = 80.0;
   localparam real STREAM_TARGET = 85.0;
@@ -160,7 +162,8 @@ module tb_top #(
   wire                        irq;
 
   hyl_llc_top #(
-      .INCLUSIVE(INCLUSIVE)
+      .INCLUSIVE(INCLUSIVE),
+      .SET_W    (SET_W)
   ) dut (
       .clk               (clk),
       .rst               (rst),
