@@ -27,4 +27,4 @@ GATE_SYNTH = status=0; SYNTH_LIBS="$(SYNTH_CELL_LIBS) $(MACRO_LIBS)" SYNTH_THREA
 # One test from X with the kit's cell models, without timing
 # $(1) file list, $(2) INCLUSIVE value, $(3) seed, $(4) plusargs, $(5) log
 GATE_SIM = timeout --kill-after=60 $(GATE_TIMEOUT) poppy sim -nospecify --threads 1 \
-	--stop-after-errors 20 -f $(1) --top tb_top -GINCLUSIVE=$(2) --seed $(3) $(4) > $(5) 2>&1
+	--stop-after-errors 20 -f $(1) --top tb_top -GINCLUSIVE=$(2) -GSET_W=$(GATE_SET_W) --seed $(3) $(4) > $(5) 2>&1
