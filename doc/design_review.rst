@@ -3,8 +3,12 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through it and reported faults they could show.
-The first twelve rows come from that review and the last five from a second
-one. A test named here is a ``make test`` case. Model runs
+The first twelve rows come from that review, the next five from a second
+one, and rows 18 to 21 from the review of the closure changes (a parallel
+memory read beside a filter victim's back-invalidation, range walks by
+address, a guaranteed scan share and the timing rule at unit crossings).
+Rows 22 and later are faults that tests, runs and proofs found in the
+design itself. A test named here is a ``make test`` case. Model runs
 are ``make model`` runs, and the superseded rule that each one replays is
 listed in the models document.
 
@@ -137,7 +141,8 @@ listed in the models document.
        and accepts read data, responses and snoops without waiting for an
        eviction.
      - ``t_random_private``, ``t_random_shared`` with the L2 models obeying
-       the rule. The message model has one line and no credits, so it does not
+       the rule, and the credit model (``OLD_READ_DATA_WAITS_FOR_EVICTION``,
+       two lines and two cores). The message model has one line and no credits, so it does not
        cover this case.
    * - 15
      - A partial I/O write whose line read fails merges into error data and
@@ -169,4 +174,122 @@ listed in the models document.
      - ``t_maint_clean_set_way``, ``t_maint_flush_set_way``,
        ``t_maint_clean_range``, ``t_maint_flush_range`` (lines held M and
        silently written E), ``t_maint_traffic``, ``t_maint_traffic_io``,
-       ``tb_maint_walker``. Not in the models.
+       ``tb_maint_walker``, and the message model's maintenance runs (both
+       builds, two cores, one clean or flush transaction on the line, without
+       the walk).
+   * - 18
+     - Non-inclusive build with the memory read beside the back-invalidation.
+       Miss R's filter victim V is held M by core 1 and clean in LLC way w. R's
+       fill picks w. V's dirty data is written into w because V is present
+       there, and R's fill (or its invalidation after a read error) then
+       overwrites it.
+     - data corruption
+     - V's dirty data goes into its LLC way only when no pass replaces that
+       way, the requester's own fill included. Otherwise it goes to memory
+       through the writeback entry reserved before the SnpInv.
+     - ``t_backinv_fill_way`` (both builds, with and without a read error),
+       ``t_model_filter_victim_replaced_way``, message model
+       (``OLD_VICTIM_DATA_INTO_OWN_FILL_WAY``), ``a_overlap_one_victim``.
+       The read is overlapped only when the victim is in the fill way or
+       outside the LLC with a clean fill way, so ``t_backinv_fill_way``
+       fails in the non-inclusive build on the ordering check (README,
+       known issues).
+   * - 19
+     - The registers at unit crossings, one initialization flag per macro
+       column, a range cursor and a scan wait counter add about 200 flops to
+       a non-inclusive slice that has one to spare.
+     - target miss
+     - Initialization writes zeros through the write stage's own registers,
+       RAM wrappers of one macro row drop their row select, the memory
+       handler and data buffer lose 23 flops, and the walk by address reuses
+       the walker's request register, paid for by narrower walker counters.
+     - ``make synth`` flop report per slice in both builds
+   * - 20
+     - All 32 entries stay busy under core traffic and each one that retires
+       is refilled at once. A scan that hits finds no free entry, rolls back
+       and rescans without end.
+     - hang
+     - A scan that has waited 16 cycles holds back request passes until it
+       has its pass. A maintenance transaction that finds no free entry
+       takes the next one, with the request ready low in that cycle, and the
+       walker starts no visit meanwhile.
+     - ``t_maint_flush_saturated`` (watchdog at the specification's bound
+       under traffic), ``t_maint_uniform_hits``, ``tb_tracker``,
+       ``tb_maint_walker``. No test fills all 32 entries at the top level.
+   * - 21
+     - The read-data match crosses into the fabric and back through two
+       arbiters in one cycle of the hit path, against the rule that every
+       crossing is flop to flop.
+     - timing
+     - Kept as the one stated exception. The match pointers now move in the
+       cycle after a match, which took its grant and accept masks off the
+       path. The busy flags still miss by 140.7 ps in a fabric run with the
+       request at its measured arrival. Registering the grant needs the
+       tracker to hold its request a cycle longer and costs one hit-path
+       cycle (16 of 18), and was not done.
+     - ``make synth``, ``t_hit_latency`` (15 cycles)
+   * - 22
+     - The memory read response crossed from the memory port's R queue into
+       the slice with no register and ran through a 60-load net and the
+       poison flags of every buffer slot (-1,216 ps).
+     - timing
+     - The port drives each slice's R and B from flops, the memory handler
+       offers reads from a flop, and each poison flag decodes its own
+       writers.
+     - ``make synth``, ``t_stream_clean``, ``t_stream_dirty``,
+       ``tb_mem_handler``
+   * - 23
+     - A tracker entry's state takes the snoop response over about 2.4 ns of
+       tracker logic (-368 ps in a non-inclusive slice run), although the
+       fabric already drives that input from a register.
+     - timing
+     - None yet (README, known issues).
+     - ``make synth``
+   * - 24
+     - A range clean or flush of one line visits every set and way of every
+       slice, so it takes as long as flushing the whole cache.
+     - target miss
+     - A range smaller than a slice's line places is walked by address, one
+       step per line, and each slice takes only the lines it is home for.
+     - ``t_maint_range_addr``, ``t_maint_range_threshold``,
+       ``t_maint_range_refuse``, ``tb_maint_walker``
+   * - 25
+     - The I/O bridge offered four data credits, so at full rate its lines
+       waited with no credit, outside the condition of the read-data bound
+       (``t_io_bandwidth``, about cycle 402).
+     - target miss
+     - The bridge offers eight data credits and returns each in the cycle
+       after its beat.
+     - ``t_io_bandwidth`` with ``a_bridge_keeps_credits``, the match's
+       progress proof
+   * - 26
+     - A filter way is released while a pass for its set is in flight and no
+       entry waits on the set yet. The pass parks and is never woken.
+     - hang
+     - The filter's way-release wake is sent whether or not an entry waits.
+     - ``t_one_way_mask`` (non-inclusive, seed 52)
+   * - 27
+     - A non-inclusive ReadShared that misses the LLC fills the line before
+       snooping an M owner, and the owner's dirty data went into the LLC
+       instead of to memory as the specification says for a line the LLC did
+       not hold.
+     - wrong state
+     - The dirty data goes to memory through a writeback entry and the
+       filled way is written invalid.
+     - ``t_one_way_mask``, ``t_mask_change_locked`` (non-inclusive)
+   * - 28
+     - A buffer slot filled from memory and then overwritten by one beat
+       alone would read a stale other beat, because the fill flag covers the
+       whole slot.
+     - data corruption (latent)
+     - No RTL change, because a flag per beat costs 32 flops and no tracker
+       path writes one beat alone. The buffer's checker fires on any read of
+       the stale copy.
+     - ``a_out_rd_newest`` and ``a_arr_rd_newest`` in every test,
+       ``tb_data_buffer/copy`` (fires on a copy with the guard removed)
+   * - 29
+     - The I/O read and snoop filter proofs no longer elaborated once the
+       RAM wrappers included the shared macro table.
+     - check that cannot run
+     - The proofs copy the macro table.
+     - ``make formal``
