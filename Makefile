@@ -48,7 +48,7 @@ export SIM_BUILD SIM_RUN SIM_RANDOM_INIT
 # slang waivers are the lines "// slang -Wno-NAME: reason" of the waiver file
 SLANG_WAIVERS = $(shell sed -n 's|^// slang \(-Wno-[a-z0-9-]*\):.*|\1|p' $(WAIVERS) 2>/dev/null)
 
-.PHONY: all lint test regress elab model synth pnr pnr-all gate-test mutants coverage formal clean
+.PHONY: all lint test regress elab model synth pnr pnr-all gate-test mutants coverage formal formal-quick clean
 .PHONY: $(addprefix gate-test-,$(BUILDS))
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix synth-,$(BUILDS))
 
@@ -222,6 +222,10 @@ coverage:
 
 formal:
 	$(MAKE) -C formal BUILD_DIR=$(abspath $(BUILD_DIR))/formal
+
+# The subset of the proofs that CI runs, in under five minutes
+formal-quick:
+	$(MAKE) -C formal BUILD_DIR=$(abspath $(BUILD_DIR))/formal-quick quick
 
 clean:
 	rm -rf $(BUILD_DIR) obj_dir

@@ -12,14 +12,15 @@ SBY_FILES := $(sort $(wildcard *.sby))
 tasks_of = $(or $(shell $(SBY) --dumptasks $(1) 2>/dev/null),$(error no tasks found in $(1), or $(SBY) failed))
 ALL_TASKS := $(foreach file,$(SBY_FILES),$(addprefix $(basename $(file))@,$(call tasks_of,$(file))))
 
-# The quick run: every unit at its smaller sizes, one fabric class, the
-# read-data bound and the cheap covers, in under five minutes with one job
+# The quick run, which CI takes: every unit at its smaller sizes, one fabric
+# class, the read-data bound, the memory handler and the cheap covers
 QUICK_TASKS := hyl_fifo@depth1 hyl_fifo@depth2 hyl_fifo@depth3 hyl_fifo@depth4 hyl_fifo@depth8 \
 	hyl_rr_arb@n4 hyl_rr_arb@n9 hyl_rr_arb@n16 hyl_rr_arb@n9_cover \
 	hyl_fabric_ingress@depth2 hyl_fabric_ingress@depth4 hyl_fabric_ingress@depth4_cover \
 	hyl_fabric@srsp hyl_fabric_match@progress \
 	hyl_io_order@e4 hyl_io_order@e8 hyl_io_order@e4_cover hyl_io_bursts@b4 hyl_io_bursts@b4_cover \
-	hyl_io_read@order_cover hyl_snoop_filter@set3 hyl_snoop_filter@set4 hyl_snoop_filter@set3_cover
+	hyl_io_read@order_cover hyl_snoop_filter@set3 hyl_snoop_filter@set4 hyl_snoop_filter@set3_cover \
+	hyl_mem_handler@safety hyl_mem_handler@reach
 
 # A subset by name: make FORMAL_TASKS="hyl_fifo@depth1 hyl_rr_arb@n4"
 FORMAL_TASKS ?= $(ALL_TASKS)
