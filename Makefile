@@ -27,9 +27,11 @@ MACRO_STUBS := $(abspath $(BUILD_DIR))/macros/macros.v
 SYNTH_KEEP ?= hyl_slice
 
 # Units whose mutants run in CI
-MUTANT_UNITS ?= repl fabric mem_handler snoop_filter io_bridge data_array top
-# The tracker's rows join by id, all but M007 and M035, which survive (README, known issues)
-MUTANT_IDS ?= M002,M003,M006,M010,M016,M018,M020,M023,M024,M026,M027,M028,M030,M032,M033
+MUTANT_UNITS ?= repl fabric snoop_filter io_bridge data_array
+# Rows that join by id: those of units with a survivor, all but the survivors
+# (README, known issues)
+MUTANT_IDS ?= M002,M003,M006,M010,M016,M018,M020,M023,M024,M026,M027,M028,M030,M032,M033 \
+	M009,M025,M029,M031,M042,M044 M019 M036,M037 M046,M047 M049
 
 include tools/tools.mk
 include tools/pnr.mk

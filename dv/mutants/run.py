@@ -68,7 +68,7 @@ def main():
 
     with open(args.table, newline="") as handle:
         rows = list(csv.DictReader(handle, delimiter="\t", quoting=csv.QUOTE_NONE, escapechar="\\"))
-    units, ids = set(args.units.split()), set(args.ids.split(","))
+    units, ids = set(args.units.split()), set(args.ids.replace(",", " ").split())
     rows = [row for row in rows if row["unit"] in units or row["id"] in ids]
     if not rows:
         print(f"no mutant rows for units '{args.units}' or ids '{args.ids}'")
