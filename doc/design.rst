@@ -1237,8 +1237,21 @@ coherence engine 261, data buffer 89, maintenance walker 79 and replacement
 tag initialization into the write stage's registers then saved nine flops a
 slice, and a run of one slice gave 7,990 (non-inclusive) and 7,598
 (inclusive). The late pointer moves of the read-data match added 144 flops
-to the fabric and the registered event bits 32 to the register block. The
-tables below keep the earlier run's figures and reasons.
+to the fabric and the registered event bits 32 to the register block.
+
+The ``make synth`` run of this release gives 7,847 flops a slice in the
+non-inclusive build and 7,503 in the inclusive one: tracker 4,728, memory
+handler 882 (its read offer is a flop now, and read completion comes from
+the memory port's registers), data array 767, tag pipeline 651 and 705,
+snoop filter 398, coherence engine 261, maintenance walker 76 (narrower scan
+and pause counters pay for the walk by address), data buffer 69 (the poison
+flags of the outgoing writeback slots, which nothing reads, are removed by
+synthesis) and replacement 15. The RAM wrappers built from one macro row no
+longer keep an output row select, which was one flop per tag and
+replacement column. The fabric has 14,355 flops, the two memory ports 1,771
+each, the I/O bridge 3,560 and the register block 971, for 82,452 flops in
+the inclusive design and 85,204 in the non-inclusive one. The tables below
+keep the earlier run's figures and reasons.
 
 ====================  =========  =============  ===========================================
 Slice unit            Inclusive  Non-inclusive  Large groups and why they are flops

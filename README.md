@@ -51,7 +51,10 @@ AXI4 slave, and software over APB. One clock near 400 MHz runs everything.
   BRRIP, DRRIP with 32 leader sets per policy and a 10-bit selector), four
   class-of-service way masks that can change under traffic.
 - Up to 28 memory reads per slice, an eight-entry writeback buffer and a
-  24-entry pending-write list with read-after-write checks.
+  24-entry pending-write list with read-after-write checks. In the
+  non-inclusive build a miss whose filter victim is in its fill way, or
+  outside the LLC with a clean fill way, reads memory while the victim is
+  back-invalidated.
 - Coherent I/O port: an AXI4 slave that splits bursts into line operations.
   Reads snoop an exclusive owner with SnpOnce and never allocate. Writes
   invalidate every private copy before they become visible, keep per-ID
@@ -60,7 +63,11 @@ AXI4 slave, and software over APB. One clock near 400 MHz runs everything.
 - Maintenance: clean and flush by set and way or by physical address range,
   walked by every slice with up to four transactions in flight while core and
   I/O traffic go on, and reported done only after every memory write it
-  caused has its response.
+  caused has its response. A range smaller than a slice's 16,384 line places
+  is walked by address, so a one-line flush takes about a hundred cycles. A
+  waiting scan gets a pipeline pass within 16 cycles and a maintenance
+  transaction takes the next free tracker entry, so a walk finishes within a
+  stated bound under full traffic.
 - APB registers for class and I/O masks, insertion mode, maintenance,
   interrupt, ECC logs and event counters, with a C header in
   `sw/hyl_llc_regs.h`.
@@ -90,116 +97,133 @@ slice, which the layout run uses.
 The test command is:
 
 ```
-make lint test elab mutants
+make lint test elab mutants formal-quick
 ```
 
 `make lint` runs Verilator and slang on both builds, `make test` runs the unit
-and top-level tests in the simulator, `make elab` checks both builds for
-latches, loops and undriven or multiply driven nets in synthesis, and
-`make mutants` applies the rows of `dv/mutants/mutants.tsv` to copies of the
-RTL and runs the test named for each. Outside CI, `make regress` runs every
-random test on 50 seeds of 100,000 cycles in both builds, `make model` runs
-the Murphi models, `make formal` the proofs, `make coverage` the coverage
-build, `make synth` synthesizes the full design and reports slack and flops
-by unit, and `make pnr` lays out one slice at reduced capacity.
-tools/README.rst says which tool runs each step.
+and top-level tests in the simulator (`TESTS="t_smoke tb_tracker"` picks
+some), `make elab` checks both builds for latches, loops and undriven or
+multiply driven nets in synthesis, `make mutants` applies the rows of
+`dv/mutants/mutants.tsv` to copies of the RTL and runs the test named for
+each, and `make formal-quick` runs the 25 proofs that decide in under five
+minutes. Outside CI, `make regress` runs every random test on 50 seeds of
+100,000 cycles in both builds, `make model` runs the Murphi models (it needs
+the Debian package rumur), `make formal` all 32 proofs, `make coverage` the
+coverage build, `make synth` synthesizes the full design and reports slack
+and flops by unit (about 14 GB, so never beside the test suite),
+`make pnr PNR_BUILD=inc` or `noninc` lays out one slice at reduced capacity
+(`make pnr-all` both), and `make gate-test` runs three top-level tests on a
+synthesized netlist of the top at 32 sets. tools/README.rst says which tool
+runs each step.
 
 ## Measured results
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Unloaded read hit, request to first data beat | 18 cycles | 15 cycles, both builds | `make test` (t_hit_latency) |
-| Uniform random read hits, eight cores, share of port bandwidth | 80% | 93.3%, both builds | `make test` (t_uniform_hits) |
-| Streaming misses, clean victims, share of both memory ports | 85% | 95.0%, both builds | `make test` (t_stream_clean) |
-| Streaming misses, dirty victims | 85% | 91.4% inclusive, 80.7% non-inclusive (missed) | `make test` (t_stream_dirty) |
-| Uniform hits with every clean eviction noisy | 80% | 83.6%, both builds | `make test` (t_compack_class) |
-| I/O reads, stream of full-line bursts, bytes per cycle | none set | 7.90 (24.7% of the port), both builds | `make test` (t_io_bandwidth) |
+| Uniform random read hits, eight cores, share of port bandwidth | 80% | 93.6%, both builds | `make test` (t_uniform_hits) |
+| Uniform hits while a whole-cache clean runs | 80% | 93.0% inclusive, 93.2% non-inclusive | `make test` (t_maint_uniform_hits) |
+| Streaming misses, clean victims, share of both memory ports | 85% | 95.8%, both builds | `make test` (t_stream_clean) |
+| Streaming misses, dirty victims | 85% | 91.2% inclusive, 87.4% non-inclusive | `make test` (t_stream_dirty) |
+| Uniform hits with every clean eviction noisy | 80% | 83.0%, both builds | `make test` (t_compack_class) |
+| I/O reads, stream of full-line bursts, bytes per cycle | none set | 8.00 (25.0% of the port), both builds | `make test` (t_io_bandwidth) |
 | I/O writes, stream of full-line bursts, bytes per cycle | none set | 13.07 (40.8% of the port), both builds | `make test` (t_io_bandwidth) |
+| Whole-cache flush under saturating core and I/O traffic, cycles | the specification's walk bound (17.2 M inclusive, 30.7 M non-inclusive in the test) | 64,893 inclusive, 114,593 non-inclusive | `make test` (t_maint_flush_saturated) |
+| One-line range flush, cycles | none set | 108 inclusive, 73 non-inclusive | `make test` (t_maint_range_addr) |
 | Metadata per LLC line, inclusive | 56 bits | 45 bits | by construction (doc/design.rst) |
 | Metadata per filter entry, non-inclusive | 44 bits | 42 bits | by construction (doc/design.rst) |
-| Flops per slice | under 8,000 | 7,999 non-inclusive; 7,687 inclusive before the last change, which removed 80 flops from the tracker in both builds | `make synth` |
-| Full design at 2.5 ns, slow corner, before buffering | no negative slack | worst slack -525.5 ps non-inclusive; -1,019.2 ps inclusive before the last change (missed) | `make synth` |
-| One slice at `SET_W = 5`, 2.5 ns, slow and fast corners | no negative slack | setup +133.7 ps, hold +19.9 ps worst, inclusive, on the RTL before the snoop filter was connected | `make pnr` (doc/layout.rst) |
+| Flops per slice | under 8,000 | 7,503 inclusive, 7,847 non-inclusive | `make synth` |
+| Full design at 2.5 ns, slow corner, before buffering | no negative slack | worst slack -760.9 ps inclusive, -408.7 ps non-inclusive (missed) | `make synth` |
+| Full design at 2.5 ns, slow corner, after fan-out repair | no negative slack | worst slack -362.2 ps inclusive, -275.4 ps non-inclusive (missed) | `make synth` |
+| One slice at `SET_W = 5`, 2.5 ns, WC and BC corners | no negative slack | inclusive: WC setup +47.4 ps, BC hold +20.9 ps; non-inclusive: WC setup -36.2 ps (missed); both routed with no DRC violation and proved equal to the RTL; run on the RTL before this release's timing and maintenance changes | `make pnr PNR_BUILD=...` (doc/layout.rst) |
 
 ## Known issues
 
-Each test named below is run by `make test` and expected to fail, so it does
-not fail the run. Every other gap is listed with its reason.
+Each test named below in code font is run by `make test` and expected to
+fail, so it does not fail the run. Every other gap is listed with its
+reason.
 
-- `t_stream_dirty/noninc`: streaming misses with dirty victims reach 80.7%
-  of both memory ports in the non-inclusive build against the 85% target.
-  Memory read data and memory writes now have buffer ports of their own,
-  which lifted the inclusive build from 59.6% to 91.4% and the non-inclusive
-  build from 71.8%. In the non-inclusive build the buffer is no longer the
-  limit. Requests live longer there (146 cycles on average against 134),
-  most likely because of snoop-filter back-invalidations, which caps 31
-  requests in flight per core near 85%. This was the third attempt, so the
-  miss is listed.
-- Timing at 2.5 ns is not met. `make synth` reports these worst paths by
-  unit before buffering, for the non-inclusive build on this RTL and for the
-  inclusive build on the RTL before the last tracker change. The tag
-  pipeline's initialization flag drives the write data of the tag macros
-  (-525.5 ps non-inclusive, -449.9 ps inclusive, load-bound). The tracker's
-  entry state takes the snoop response straight from the fabric (-501.4 ps,
-  -336.5 ps, logic depth). The data buffer's poison flags are loaded from
-  the memory port's read queue (-373.4 ps, -1,019.2 ps, load-bound, and the
-  figure moves from run to run with the netlist). The memory port's
-  read-address queue, the APB event sums, the replacement selector and the
-  fabric's grant masks start at tracker, tag pipeline or data array
-  registers (-295.7, -318.6, -174.7 and -158.3 ps non-inclusive, logic
-  depth). The data array's write path, the tag pipeline's bank reservations
-  and the tracker's write-stage paths were fixed. The tracker's
-  snoop-response path and the arbiter's round-robin masks were tried twice
-  each and are listed with the figures above. The repair run of
-  `make synth`, which buffers wide nets, was not run on this RTL.
-- The non-inclusive slice has 7,999 flops against the limit of 8,000, so
-  the next feature in the slice must first free flops. The last 80 came
-  from keeping only the bits above the set index of each victim line. A
-  shorter partial address in the pending-write list was tried as well and
-  dropped, because it halved the dirty stream.
-- Mutants: M007 (the tracker accepts upstream data without its ready) now
-  survives, because the memory-side buffer ports leave the core write port
-  free in every test, so no test refuses a core beat. M035 writes the same
-  constant zero as its old text, and an equivalence proof did not finish in
-  15 minutes on the tag pipeline's arbiter partition. Both are left out of
-  the CI run (`MUTANT_IDS` in the Makefile). M021 is waived because its new
-  text writes the same constant zero, and M027 because the reset value it
-  changes is overwritten at allocation before any use (reasoned, not
-  proved). M018 is caught by `t_wb_buffer_release` in the non-inclusive
-  build only.
-- `make formal` is not in CI. Its last full run took 48 minutes on a loaded
-  machine, and 26 of its 32 tasks passed while six reached their 600 s
-  limit. Four of those six (fabric request, response and data channels, and
-  the read-data match) passed when run alone. The memory handler's reach
-  task and the I/O read order task were not run again, and the memory
-  handler's harness does not drive the new maintenance fence input.
-- `make coverage` is not in CI and was not run on this RTL. Its last run
-  measured 98.8% of lines and 99.3% of branches before the snoop filter was
-  connected.
+- `t_backinv_fill_way/noninc`: the memory read of a non-inclusive miss
+  overlaps its filter victim's back-invalidation only when the victim is in
+  the miss's fill way, or outside the LLC with a clean fill way (about four
+  victims in five in the dirty stream). When the victim sits in another LLC
+  way and is held exclusive, or the fill way is dirty, the read leaves only
+  after the victim's SnpInv is answered, while the specification lets it
+  leave at once. The test sees this as an ordering fault (seed 142, cycles
+  19,489 and 23,781). No data is lost. Overlapping those cases needs a
+  second writeback entry or data slot per tracker entry.
+- Timing at 2.5 ns is not met. On this RTL `make synth` gives a worst slack
+  of -760.9 ps inclusive and -408.7 ps non-inclusive before buffering
+  (-362.2 and -275.4 ps after fan-out repair). The worst path by unit,
+  inclusive and non-inclusive before buffering, is: the tracker, from one
+  entry's state to another's through the line compare and wake logic
+  (-760.9, -408.7 ps, logic depth 40 and 36); the tag pipeline, from the
+  first SRAM stage's line into the pass arbiter (-346.9, -295.4 ps); the
+  coherence engine's snoop job register (-156.6 ps inclusive); the
+  maintenance walker's cursor from the tag pipeline's second stage
+  (-143.3 ps inclusive); the read-data match's busy flags (-140.6 ps
+  inclusive), which the plan keeps as its one stated timing exception;
+  the replacement selector (-155.3 ps non-inclusive); and the memory
+  handler's writeback lines (-52.0 ps non-inclusive). The memory response
+  path (-1,216 ps before), the event counters, the tag macros' write
+  pins and the match's grant masks now meet timing. Registering the
+  match's grant needs the tracker to hold its request a cycle longer and
+  costs a hit-path cycle, and was not done. The tracker's paths were
+  worked on in earlier releases and again here (the free-entry search is
+  now one-hot), and are listed with the figures above.
+- `make pnr` was run in both builds on the RTL before this release's
+  timing and maintenance changes, not on this RTL. There the non-inclusive
+  slice missed WC setup by 36.2 ps from the request valid to a tracker
+  entry's state through the free-entry search, which the tracker now keeps
+  one-hot (not laid out since). At 32 sets the snoop filter is built from
+  flops, so no layout places the filter's full-size macros.
+- `make gate-test` was not run on this RTL. On a copy of the earlier RTL with
+  the commit hooks kept, every test failed only on the testbench's
+  256-cycle initialization wait, which now follows the set count, and the
+  reference model found no error.
+- Mutants: M038 (walker), M039 to M041 (filter action table), M043 (memory
+  handler fence), M045 (data buffer), M048 and M050 (coherence engine) were
+  drawn for the units added since the first draw and survive their tests.
+  M007 survives because a refused core data beat is taken again in the next
+  cycle (reasoned, not proved), and M035 writes the same constant zero as its
+  old text (its equivalence proof did not finish). These ten are left out of
+  the CI run (`MUTANT_IDS` in the Makefile) until a test or a proof settles
+  them. M021 is waived because its new text writes the same constant zero,
+  and M027 because the reset value it changes is overwritten at allocation
+  before any use (reasoned, not proved).
+- `make formal` as a whole is not in CI. Every task passed when run alone on
+  a loaded machine, the longest in 169 s, and `make formal-quick` in CI runs
+  25 of the 32.
+- `make coverage` and `make regress` were not run on this RTL. Coverage was
+  last measured before the snoop filter was connected (98.8% of lines and
+  99.3% of branches).
 - The commit hook cannot show park reasons or writeback-buffer occupancy, so
   three cover points of the test plan are measured by near-equivalents.
-- Second-review case 2 (read data against evictions) and case 5 (clean and
-  flush) are not checked by the Murphi models, and the pipeline model is cut
-  to one bank, no replacement policy and a one-way filter to fit its time
-  limit.
-- `make pnr` was run on the inclusive build of one slice at `SET_W = 5`
-  only, before the snoop filter, the I/O home side, maintenance and the
-  memory-side buffer macros were added. No top-level test was run on a
-  synthesized netlist.
+- Models: the message model runs the I/O bridge and maintenance only with
+  two cores, each in a run of its own, and checks one clean or flush
+  transaction on the line rather than the walk. The credit model has two
+  lines and two cores. The pipeline model is cut to one bank, no replacement
+  policy and a one-way filter. No directed test replays the credit model's
+  counterexample.
+- A walk by address issues a maintenance transaction for every line of the
+  range that maps to the slice, cached or not, each taking a tracker entry,
+  rather than a scan pass that skips lines no cache holds. The reservation
+  of the next free entry is exercised by the walker and tracker unit tests
+  only, because no top-level test fills all 32 entries.
+- A buffer slot filled from memory and then overwritten by one beat alone
+  would read a stale other beat, because the fill flag covers the whole
+  slot. No tracker path writes one beat alone, and the buffer's checker
+  fires on any read of the stale copy in every test. The data array's unit
+  test writes single beats on purpose and switches those checks off.
+- Known performance weaknesses: in the non-inclusive build an I/O write to a
+  line with filter holders takes one more pass than it needs, and I/O fill
+  and commit passes sometimes reserve a data bank they do not use.
+- The whole-cache flush and threshold tests run one to five minutes each,
+  because a walk by sets makes 16,384 or 28,672 visits a slice.
 - `hyl_tag_pipe.v`, `hyl_tracker.v` and `hyl_slice.v` are each about 1,000
   lines and are not split.
-- Known performance weaknesses: in the non-inclusive build an I/O write to a
-  line with filter holders takes one more pass than it needs. I/O fill and
-  commit passes sometimes reserve a data bank they do not use. The
-  maintenance walk gets pipeline slots only when nothing else is eligible,
-  so heavy traffic slows it (the specification's walk bound holds only
-  without traffic). The read-data match bound assumes the slice keeps its
-  request up, and the I/O bridge's four data credits do not meet that
-  bound's credit condition at full rate.
-- The data buffer marks a whole slot as filled from memory. A slot filled
-  from memory and then overwritten by one beat only would read a stale other
-  beat. No path of the tracker writes one beat alone, by reading of the RTL,
-  but no check enforces it.
+- Killing the shell of a `make synth` run leaves its synthesis process
+  running. A run killed for memory or time fails the target.
 - The simulator sometimes restarts a run after an internal fault when the
   machine is heavily loaded, and the run then takes several times longer.
   The results were correct in every case seen.
