@@ -293,3 +293,18 @@ listed in the models document.
      - check that cannot run
      - The proofs copy the macro table.
      - ``make formal``
+   * - 30
+     - Layout of the non-inclusive slice: the request valid reached a tracker
+       entry's state through the search for the first free entry and missed
+       WC setup by 36.2 ps.
+     - timing
+     - The tracker keeps the first free entry one-hot from registered state.
+     - ``make pnr PNR_BUILD=noninc`` (+66.7 ps at WC)
+   * - 31
+     - The gate-level top test could not run, because synthesis dropped the
+       slice's commit hooks and the testbench waited for the initialization
+       of 1,024 sets.
+     - check that cannot run
+     - The hook wires carry ``keep`` under a define of that target alone,
+       and the testbench's wait follows its set count.
+     - ``make gate-test`` (both builds)

@@ -95,64 +95,36 @@ from ``signoff.txt``.
 Results
 -------
 
-Measured by ``make pnr PNR_BUILD=inc`` and ``make pnr PNR_BUILD=noninc``
-with four cores, on the RTL of commit 4bc7529:
+Measured by ``make pnr PNR_BUILD=inc`` (three cores) and
+``make pnr PNR_BUILD=noninc`` (two cores) on the release RTL:
 
 ====================================  ==================  =====================
 Figure                                Inclusive           Non-inclusive
 ====================================  ==================  =====================
-Cells after synthesis                 157,218             216,998
-Flops after synthesis                 36,317              50,040
-Cells after layout (no fill or taps)  191,750             266,773
+Cells after layout                    192,633             264,047
 Macros                                40                  40
-Cell area (um\ :sup:`2`)              42,853              52,805
-Die (um), utilization                 299.7 x 299.7, 49%  330.4 x 330.4, 50%
-Setup at WC: WNS, TNS (ps)            0, 0                -36.2, -58.7 (missed)
-Setup at WC: worst slack (ps)         +47.4               -36.2
-Hold at WC: worst slack (ps)          +44.5               +29.9
-Setup at BC: worst slack (ps)         +815.8              +819.3
-Hold at BC: worst slack (ps)          +20.9               +21.4
-Signal nets                           195,682             270,714
+Cell area (um\ :sup:`2`)              42,843              52,555
+Setup at WC: WNS, TNS (ps)            0, 0                0, 0
+Setup at WC: worst slack (ps)         +135.1              +66.7
+Hold at WC: worst slack (ps)          +4.2                +30.1
+Setup at BC: worst slack (ps)         +917.5              +874.2
+Hold at BC: worst slack (ps)          +0.7                +7.7
+Signal nets                           196,571             267,987
 Unrouted nets                         0                   0
 Design rule violations                0                   0
 Equivalence, routed netlist and RTL   Equivalent          Equivalent
 Reset from X, synthesized netlist     Outputs known       Outputs known
 Reset from X, routed netlist          Outputs known       Outputs known
-Hold buffers                          17,858              28,729
-Run time of ``make pnr``              36 minutes          47 minutes
-Peak memory of one flow step          3.3 GB              4.2 GB
+Run time of ``make pnr``              9 minutes           20 minutes
 ====================================  ==================  =====================
 
-The non-inclusive build misses the slow corner, so its ``make pnr`` fails,
-and the inclusive build passes every check. Other simulations kept the
-machine at a load of 50 to 70 on eight cores during both runs, so the run
-times are long. The inclusive run before the snoop filter and the
-memory-side macros were added took 10 minutes on two cores.
-
-Three endpoints fail at WC in the non-inclusive build, all of them the state
-of a tracker entry (``u_tracker.g_entry[18].u_entry.state_reg[0]`` at
--36.2 ps, entry 9 at -22.1 ps and entry 22 at -0.5 ps). The worst path
-starts at the input ``s_req_valid`` and reaches the entry's state through
-about 36 cells of logic: the request's acceptance, fanned out to 27 and 37
-loads, then a reduction (``OR4``) and a chain of six ``OA331`` cells, which
-is the search for the first free entry, and the entry's next-state logic. It
-also carries 38 hold buffers (about 1.1 ns), 21 of them right after the
-input, 9 in the middle and 8 just before the register, while the clock
-reaches the register 556 ps after the pin. The search depends on ``s_req_valid`` in the same cycle, so the fix
-belongs in the tracker's RTL: compute the one-hot choice of the next free
-entry a cycle early from registered state, or register the request at the
-slice input, which the flop budget of the non-inclusive slice does not
-allow without a saving elsewhere. The next endpoints after these three are
-the maintenance walker's ``cursor_way_reg`` (+18.1 ps).
-
-The closest setup path at WC in the inclusive build runs from the input
-``s_udat_flit[6]`` to the output ``s_udat_ready`` (+47.4 ps). The ready of
-the upstream data channel depends on the flit in the same cycle, through
-about 18 cells after 17 hold buffers on the input, so this is a path through
-the slice from port to port. The next are ``m_mem_rd_valid`` (+55.7 ps) and
-``evt[4]`` (+60.2 ps), and the closest register is the state of a tracker
-entry (``u_tracker.g_entry[23].u_entry.state_reg``, +75.4 ps), reached from
-the input ``s_srsp_flit[5]``.
+Both builds pass every check. The run on the RTL before this release, with
+the same flow, missed WC setup by 36.2 ps in the non-inclusive build, from
+the input ``s_req_valid`` to the state of a tracker entry through the search
+for the first free entry. The tracker now keeps that choice one-hot from
+registered state, so the request valid meets one gate in front of each
+entry, and the path no longer fails. The non-inclusive run shared the
+machine with the CI test suite.
 
 Hold was the larger repair, with the hold buffers of the table above nearly
 all on input paths. The port delays count from the clock at the pin, while
@@ -187,45 +159,26 @@ writes a wrapper that brings those nets of the flat netlist to a stand-in
 arrays. A hook bit that the netlist does not hold fails the target with its
 name.
 
-We synthesized one inclusive slice at ``SET_W = 5`` with the same script
-on the RTL of commit 4bc7529. Synthesis dropped the commit fields that only
-the monitor reads (``commit_grant``, ``commit_presence``, ``commit_excl``,
-``commit_llc_dirty``) and the allocate nets, and renamed most of the rest
-after the ports that drive them, because nothing in the RTL keeps them. On
-that RTL the target would therefore stop at the wrapper, which names the
-missing bits (the target itself was run only on the copy below). The same synthesis with
-a ``keep`` attribute on the slice's hook wires kept every hook bit under its
-own name, at a cost of 58 flops and about 2,000 cells a slice. The RTL
-should set that attribute under a define that only this target gives
-(``HYL_GATE_HOOKS``), so that it never reaches ``make synth``.
+Synthesis drops or renames nets that only the monitor reads, so the slice
+declares its hook wires with a ``keep`` attribute under ``HYL_GATE_HOOKS``,
+a define that only this target gives. Product synthesis never sees it. The
+testbench's wait for the end of initialization follows its ``SET_W``
+parameter, which the target sets to the netlist's 32 sets.
 
-With that attribute added to a copy of the RTL of commit 4bc7529 (not part
-of the project), ``make gate-test-inc`` and ``make gate-test-noninc`` gave
-these results:
+``make gate-test`` on the release RTL gave these results:
 
 ================================  =====================  ======================
 Figure                            Inclusive              Non-inclusive
 ================================  =====================  ======================
-Cells of the top after synthesis  1,414,046              1,907,944
-Flops of the top                  314,240                423,995
-Synthesis CPU time, peak memory   336 s, 4.8 GB          480 s, 5.4 GB
-``t_smoke`` (seed 1)              failed, 27 s           failed, 45 s
-``t_hit_latency`` (seed 1)        failed, 30 s           failed, 70 s
-``t_random_shared``               seed 21: failed, 93 s  seed 22: failed, 181 s
-Commits checked by the model      1,392                  1,374
-Reference-model errors            0 in every test        0 in every test
-Testbench errors                  1 in every test        1 in every test
-Run time of the target            about 6 minutes        about 11 minutes
+Cells of the top after synthesis  1,405,677              1,896,149
+Flops of the top                  313,100                422,884
+Synthesis CPU time, peak memory   297 s, 4.4 GB          418 s, 5.1 GB
+``t_smoke`` (seed 1)              passed, 9 s            passed, 9 s
+``t_hit_latency`` (seed 1)        passed, 13 s, 15       passed, 20 s, 15
+                                  cycles                 cycles
+``t_random_shared``               seed 21: passed, 47 s  seed 22: passed, 78 s
+Commits checked by the model      1,385                  1,353
 ================================  =====================  ======================
-
-Every test fails on one check of the testbench alone. ``tb_top`` expects the
-first upstream credit no sooner than 256 cycles after reset
-(``INIT_CYCLES``), which is the tag initialization of 1,024 sets, while 32
-sets take 8 cycles, so the credit comes 9 cycles after reset. The reference
-model reported no error in any of these runs, and ``t_hit_latency`` measured
-15 cycles on the netlist in both builds, as on the RTL. The commit count is
-that of ``t_random_shared``. The testbench needs ``INIT_CYCLES`` to follow
-the set count of the design under test before these tests can pass.
 
 The target is outside CI, because its two builds take about 17 minutes on a
 loaded machine, against the ten minutes that CI aims at in all.

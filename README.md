@@ -135,7 +135,8 @@ runs each step.
 | Flops per slice | under 8,000 | 7,503 inclusive, 7,847 non-inclusive | `make synth` |
 | Full design at 2.5 ns, slow corner, before buffering | no negative slack | worst slack -760.9 ps inclusive, -408.7 ps non-inclusive (missed) | `make synth` |
 | Full design at 2.5 ns, slow corner, after fan-out repair | no negative slack | worst slack -362.2 ps inclusive, -275.4 ps non-inclusive (missed) | `make synth` |
-| One slice at `SET_W = 5`, 2.5 ns, WC and BC corners | no negative slack | inclusive: WC setup +47.4 ps, BC hold +20.9 ps; non-inclusive: WC setup -36.2 ps (missed); both routed with no DRC violation and proved equal to the RTL; run on the RTL before this release's timing and maintenance changes | `make pnr PNR_BUILD=...` (doc/layout.rst) |
+| One slice at `SET_W = 5`, 2.5 ns, WC and BC corners | no negative slack | inclusive: setup +135.1 ps WC, hold +0.7 ps BC worst; non-inclusive: setup +66.7 ps WC, hold +7.7 ps BC worst; both routed with no DRC violation, proved equal to the RTL and leaving reset with every control output known | `make pnr PNR_BUILD=inc`, `make pnr PNR_BUILD=noninc` (doc/layout.rst) |
+| Top-level tests on a synthesized netlist of the top at `SET_W = 5` | pass | t_smoke, t_hit_latency (15 cycles) and one t_random_shared seed pass in both builds | `make gate-test` (doc/layout.rst) |
 
 ## Known issues
 
@@ -171,16 +172,12 @@ reason.
   costs a hit-path cycle, and was not done. The tracker's paths were
   worked on in earlier releases and again here (the free-entry search is
   now one-hot), and are listed with the figures above.
-- `make pnr` was run in both builds on the RTL before this release's
-  timing and maintenance changes, not on this RTL. There the non-inclusive
-  slice missed WC setup by 36.2 ps from the request valid to a tracker
-  entry's state through the free-entry search, which the tracker now keeps
-  one-hot (not laid out since). At 32 sets the snoop filter is built from
-  flops, so no layout places the filter's full-size macros.
-- `make gate-test` was not run on this RTL. On a copy of the earlier RTL with
-  the commit hooks kept, every test failed only on the testbench's
-  256-cycle initialization wait, which now follows the set count, and the
-  reference model found no error.
+- At 32 sets the snoop filter is built from flops, so `make pnr` places no
+  filter macro of the full size. The layout passes at 2.5 ns while the full
+  design does not, because the slice's ports are timed against fixed
+  external delays.
+- `make gate-test` runs without the bound checkers, whose modules are gone
+  from the netlist.
 - Mutants: M038 (walker), M039 to M041 (filter action table), M043 (memory
   handler fence), M045 (data buffer), M048 and M050 (coherence engine) were
   drawn for the units added since the first draw and survive their tests.
