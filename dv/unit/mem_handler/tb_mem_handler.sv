@@ -48,6 +48,8 @@ module tb_mem_handler;
   logic [2:0] wb_cancel_index[SL];
   wire [SL-1:0] wb_idle;
   wire [SL-1:0] wr_err_event;
+  logic [SL-1:0] fence_start;
+  wire [SL-1:0] fence_done;
 
   wire [SL-1:0] buf_wr_valid;
   logic [SL-1:0] buf_wr_ready;
@@ -101,8 +103,8 @@ module tb_mem_handler;
           .wb_cancel_index  (wb_cancel_index[g]),
           .wb_idle          (wb_idle[g]),
           .wr_err_event     (wr_err_event[g]),
-          .fence_start      (1'b0),
-          .fence_done       (),
+          .fence_start      (fence_start[g]),
+          .fence_done       (fence_done[g]),
           .buf_wr_valid     (buf_wr_valid[g]),
           .buf_wr_ready     (buf_wr_ready[g]),
           .buf_wr_slot      (buf_wr_slot[g]),
@@ -241,6 +243,7 @@ module tb_mem_handler;
   int blat_max = 1;
   int rerr_pct = 0;
   int werr_pct = 0;
+  int fence_pct = 0;
   bit in_order = 0;
 
   // ---------------------------------------------------------------------------
@@ -288,6 +291,16 @@ module tb_mem_handler;
   int wr_err_expected[SL];
   int wr_err_seen[SL];
   longint wr_done_total[SL];
+
+  // Fence per slice and the writes it still waits for
+  bit fence_active[SL];
+  bit fence_wb[SL][WBN];
+  bit fence_pend[SL][PEND];
+  bit fence_waited[SL];
+  int fences_started[SL];
+  int fences_done[SL];
+  int fences_waited[SL];
+  int fence_handovers[SL];
 
   // Buffer contents per slice
   bit buf_rd_refused[SL];
@@ -393,6 +406,12 @@ module tb_mem_handler;
     return 0;
   endfunction
 
+  function automatic bit fence_marked(int s);
+    for (int i = 0; i < WBN; i++) if (fence_wb[s][i]) return 1;
+    for (int p = 0; p < PEND; p++) if (fence_pend[s][p]) return 1;
+    return 0;
+  endfunction
+
   function automatic bit line_read(int s, line_t line);
     for (int e = 0; e < ENTRIES; e++) if (rd_busy[s][e] && rd_busy_line[s][e] == line) return 1;
     return rd_valid[s] && rd_line[s] == line;
@@ -438,6 +457,9 @@ module tb_mem_handler;
       buf_rd_refused[s] = 0;
       wr_err_expected[s] = 0;
       wr_err_seen[s] = 0;
+      fence_active[s] = 0;
+      for (int i = 0; i < WBN; i++) fence_wb[s][i] = 0;
+      for (int p = 0; p < PEND; p++) fence_pend[s][p] = 0;
     end
   endtask
 
@@ -449,6 +471,17 @@ module tb_mem_handler;
     int p;
     int idx;
     line_t check_line;
+    bit fence_due;
+
+    // Fence done in the first cycle after its start with no marked write left
+    fence_due = fence_active[s] && !fence_marked(s);
+    if (fence_done[s] !== fence_due)
+      fail($sformatf("slice %0d fence_done %0b, expected %0b", s, fence_done[s], fence_due));
+    if (fence_due) begin
+      fence_active[s] = 0;
+      fences_done[s]++;
+      if (fence_waited[s]) fences_waited[s]++;
+    end
 
     // Idle flag, against the state before this edge
     if (wb_idle[s] !== (reserved_count[s] == 0 && sent_count[s] == 0))
@@ -588,6 +621,11 @@ module tb_mem_handler;
         if (p_wr_data[s*DW+:DW] !== buf_data[s][WB_SLOT+idx])
           fail($sformatf("slice %0d write data differs", s));
         wb_state[s][idx] = 0;
+        if (fence_wb[s][idx] && p < PEND) begin
+          fence_wb[s][idx] = 0;
+          fence_pend[s][p] = 1;
+          fence_handovers[s]++;
+        end
       end
       if (p >= PEND || pend_busy[s][p]) fail($sformatf("slice %0d bad pending index %0d", s, p));
       else begin
@@ -609,12 +647,23 @@ module tb_mem_handler;
         fail($sformatf("slice %0d response for idle index %0d", s, p));
       else begin
         pend_busy[s][p] = 0;
+        if (fence_pend[s][p]) fence_waited[s] = 1;
+        fence_pend[s][p] = 0;
         pend_count[s]--;
         sent_count[s]--;
         wr_done_total[s]++;
       end
     end
     if (wr_err_event[s]) wr_err_seen[s]++;
+
+    // A start marks what is sent or pending after this cycle
+    if (fence_start[s]) begin
+      fence_active[s] = 1;
+      fence_waited[s] = 0;
+      fences_started[s]++;
+      for (int i = 0; i < WBN; i++) fence_wb[s][i] = wb_state[s][i] == 2;
+      for (int q = 0; q < PEND; q++) fence_pend[s][q] = pend_busy[s][q];
+    end
 
   endtask
 
@@ -655,6 +704,9 @@ module tb_mem_handler;
 
     // Allocation: the index is taken when valid meets ready
     wb_alloc_valid[s]  <= !quiet && chance(alloc_pct);
+
+    // One fence at a time, as the walker starts them
+    fence_start[s]     <= !quiet && !fence_active[s] && chance(fence_pct);
 
     // One send or cancel per cycle among reserved entries whose delay is over
     wb_send_valid[s]   <= 1'b0;
@@ -855,6 +907,7 @@ module tb_mem_handler;
         wb_alloc_valid[s] <= 1'b1;
         wb_send_valid[s] <= 1'b0;
         wb_cancel_valid[s] <= 1'b0;
+        fence_start[s] <= 1'b0;
         buf_wr_ready[s] <= 1'b1;
         buf_rd_ready[s] <= 1'b1;
         buf_rd_data_valid[s] <= 1'b0;
@@ -886,7 +939,8 @@ module tb_mem_handler;
 
   function automatic bit all_idle();
     for (int s = 0; s < SL; s++) begin
-      if (rd_out_count[s] != 0 || rd_valid[s] || !wb_idle[s] || reserved_count[s] != 0 || sent_count[s] != 0)
+      if (rd_out_count[s] != 0 || rd_valid[s] || !wb_idle[s] || reserved_count[s] != 0 || sent_count[s] != 0 ||
+          fence_active[s] || fence_start[s])
         return 0;
     end
     return rd_list.size() == 0 && b_list.size() == 0 && !m_mem_rvalid && !m_mem_bvalid;
@@ -921,6 +975,7 @@ module tb_mem_handler;
     blat_max = 60;
     rerr_pct = 5;
     werr_pct = 5;
+    fence_pct = 2;
     in_order = 0;
   endtask
 
@@ -946,6 +1001,11 @@ module tb_mem_handler;
       wb_alloc_valid[s] = 1'b0;
       wb_send_valid[s] = 1'b0;
       wb_cancel_valid[s] = 1'b0;
+      fence_start[s] = 1'b0;
+      fences_started[s] = 0;
+      fences_done[s] = 0;
+      fences_waited[s] = 0;
+      fence_handovers[s] = 0;
     end
     m_mem_rvalid = 1'b0;
     m_mem_bvalid = 1'b0;
@@ -1052,6 +1112,15 @@ module tb_mem_handler;
 
     for (int s = 0; s < SL; s++)
     $display("slice %0d: %0d reads, %0d writes done", s, rd_done_total[s], wr_done_total[s]);
+
+    // Fences that waited on writes
+    for (int s = 0; s < SL; s++) begin
+      $display("slice %0d: %0d fences started, %0d done, %0d waited for a response, %0d marks handed on",
+               s, fences_started[s], fences_done[s], fences_waited[s], fence_handovers[s]);
+      if (fences_waited[s] == 0) fail($sformatf("slice %0d: no fence waited for a write response", s));
+      if (fence_handovers[s] == 0)
+        fail($sformatf("slice %0d: no fence mark passed from a sent entry to its write", s));
+    end
 
     if (errors == 0) $display("TEST PASSED");
     $finish;
