@@ -118,6 +118,24 @@ module tb_data_buffer;
     if (errors > 20) $fatal(1, "too many errors");
   endtask
 
+  // Read data valids. Each is high exactly in the cycle after its read is
+  // taken, and low from the first cycle of reset on.
+  bit valids_armed = 0;
+  bit out_taken = 0;
+  bit mw_taken = 0;
+
+  always @(negedge clk) begin
+    if (valids_armed) begin
+      if (out_rd_data_valid !== out_taken)
+        fail($sformatf("output read data valid %0b, expected %0b", out_rd_data_valid, out_taken));
+      if (mw_rd_data_valid !== mw_taken)
+        fail($sformatf("memory write read data valid %0b, expected %0b", mw_rd_data_valid, mw_taken));
+    end
+    out_taken = !rst && out_rd_valid && out_rd_ready;
+    mw_taken = !rst && mw_rd_valid && mw_rd_ready;
+    valids_armed = 1;
+  end
+
   // ---------------------------------------------------------------------------
   // Writers and readers of the memory, core and output ports
 
