@@ -583,6 +583,7 @@ module tb_tracker;
   int parks[4];
   int retries = 0;
   int victim_reads = 0;
+  int udat_refusals = 0;
   int fixups = 0;
   int back_invalidations = 0;
   int request_cycle[8];
@@ -781,12 +782,44 @@ module tb_tracker;
       if (urgent_cycles == 0) fail("no scan ever waited 16 cycles");
     end
     $display("%0d grants, shortest request-to-beat %0d cycles", grants, min_latency);
+    $display("%0d core data beats refused", udat_refusals);
+    if (udat_refusals == 0) fail("no core data beat was refused");
     $display("parks: set %0d, writeback buffer %0d, snoop queue %0d; %0d retries", parks[0],
              parks[1], parks[2], retries);
     $display("%0d back-invalidations, %0d victim reads, %0d fixups", back_invalidations,
              victim_reads, fixups);
     if (errors == 0) $display("TEST PASSED");
     $finish;
+  end
+
+  // Core data beats. An entry may note a beat only at an edge where the slice
+  // takes one with that beat number. A refused beat is taken in the next
+  // cycle, so noting it early changes no data and only the beat flags show it.
+  // These processes stay at the end of the module so that those above keep
+  // their random streams.
+  always @(negedge clk) begin
+    if (!rst && s_udat_valid && !s_udat_ready) udat_refusals++;
+  end
+
+  for (genvar k = 0; k < `HYL_ENTRIES + `HYL_NUM_CORES; k++) begin : g_beat_check
+    logic [1:0] beats_before;
+    bit taken;
+    bit taken_beat;
+    bit armed = 0;
+
+    always @(negedge clk) begin
+      if (armed) begin
+        for (int b = 0; b < 2; b++) begin
+          if (dut.u_tracker.g_entry[k].u_entry.beats_reg[b] && !beats_before[b] &&
+              !(taken && (taken_beat == b)))
+            fail($sformatf("entry %0d noted beat %0d that the slice did not take", k, b));
+        end
+      end
+      beats_before = dut.u_tracker.g_entry[k].u_entry.beats_reg;
+      taken = s_udat_valid && s_udat_ready;
+      taken_beat = s_udat_flit[`HYL_UDAT_BEAT];
+      armed = 1;
+    end
   end
 
 endmodule
