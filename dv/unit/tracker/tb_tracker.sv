@@ -568,14 +568,23 @@ module tb_tracker;
     end
   end
 
-  // A dirty victim with an uncorrectable error goes to memory as it is
+  // A dirty victim with an uncorrectable error goes to memory as it is. A
+  // maintenance entry's victim is its own line and has no victim re-read, so
+  // we find it by the buffer entry that the entry holds.
   logic [`HYL_LINE_W-1:0] victim_line[`HYL_WB_ENTRIES];
   always @(posedge clk) begin
     if (dut.u_tracker.v_valid && dut.u_tracker.e_wb_reserved[dut.u_tracker.v_id]) begin
       victim_line[dut.u_tracker.e_wb_index[dut.u_tracker.v_id]] = dut.u_tracker.v_line;
     end
     if (dut.da_done_valid && dut.da_done_err && (dut.da_done_slot >= `HYL_SLOT_WB_OUT)) begin
-      poisoned[victim_line[dut.da_done_slot-`HYL_SLOT_WB_OUT]] = 1;
+      automatic int index = dut.da_done_slot - `HYL_SLOT_WB_OUT;
+      automatic logic [`HYL_LINE_W-1:0] line = victim_line[index];
+      for (int id = 0; id < `HYL_ENTRIES; id++) begin
+        if (dut.u_tracker.e_wb_reserved[id] && (dut.u_tracker.e_wb_index[id] == index) &&
+            (dut.u_tracker.e_agent[id] == `HYL_MAINT_AGENT))
+          line = dut.u_tracker.e_line[id];
+      end
+      poisoned[line] = 1;
     end
   end
 
