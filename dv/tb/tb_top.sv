@@ -2584,6 +2584,7 @@ module tb_top #(
   `include "tb_tests_wb.svh"
   `include "tb_tests_maint.svh"
   `include "tb_tests_closure.svh"
+  `include "tb_tests_mutant.svh"
 
   // Test selection
 
@@ -2694,6 +2695,8 @@ module tb_top #(
       "t_maint_range_refuse":  t_maint_range_refuse();
       "t_maint_flush_saturated": t_maint_flush_saturated();
       "t_maint_uniform_hits":  t_maint_uniform_hits();
+      "t_readshared_lost_dirty": t_readshared_lost_dirty();
+      "t_io_cancel_victim":    t_io_cancel_victim();
       default:              $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();
