@@ -31,7 +31,7 @@ MUTANT_UNITS ?= repl fabric snoop_filter io_bridge data_array
 # Rows that join by id: those of units with a survivor, all but the survivors
 # (README, known issues)
 MUTANT_IDS ?= M002,M003,M006,M010,M016,M018,M020,M023,M024,M026,M027,M028,M030,M032,M033 \
-	M009,M025,M029,M031,M042,M044 M019 M036,M037 M046,M047 M049 M007,M043,M045
+	M009,M025,M029,M031,M042,M044 M019 M036,M037 M046,M047 M049 M007,M043,M045 M039,M040,M041,M050
 
 include tools/tools.mk
 include tools/pnr.mk
