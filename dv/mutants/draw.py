@@ -20,6 +20,7 @@ SKIP = re.compile(
 STRUCTURE = re.compile(r"^((end|begin|else|endcase|endgenerate|default:)\b\s*)+$")
 SIZED = re.compile(r"(\d+)'([dbh])([0-9a-fA-F_]+)")
 TERM = re.compile(r"\s+(&&|\|\||&|\|)\s+[!~]?[A-Za-z_]\w*(\[[^\]]*\])?(?=\s*([);,?:]|&&|\|\||&\s|\|\s))")
+ZERO = re.compile(r"^(0+|\d*'[sS]?([bBoOdDhH]\s*[0_]+)|'0)$")
 ASSIGN = re.compile(r"^((?:assign\s+|wire\s+(?:\[[^\]]*\]\s*)?)?[A-Za-z_]\w*(?:\[[^\]]*\])?\s*(?:<=|=)\s*)(.+);$")
 
 
@@ -76,9 +77,38 @@ def drop_term(text):
 
 def stuck(text):
     match = ASSIGN.match(text)
-    if not match or match.group(2).strip() in ("0", "1'b0"):
+    if not match:
         return None
     return f"{match.group(1)}0;"
+
+
+def is_zero(expr):
+    # A constant of value zero: 0, 4'd0, 'b0, '0, {N{1'b0}}, {2'b00, 1'b0}
+    expr = expr.strip()
+    if ZERO.match(expr):
+        return True
+    match = re.fullmatch(r"\{([^{},]+)\{(.*)\}\}", expr)
+    if match:
+        return is_zero(match.group(2))
+    if expr.startswith("{") and expr.endswith("}"):
+        parts, depth, start = [], 0, 1
+        for index, char in enumerate(expr[1:-1], 1):
+            depth += {"{": 1, "}": -1, "(": 1, ")": -1}.get(char, 0)
+            if char == "," and depth == 0:
+                parts.append(expr[start:index])
+                start = index + 1
+        parts.append(expr[start:-1])
+        return all(is_zero(part) for part in parts)
+    return False
+
+
+def same_value(old, new):
+    # Such a mutant cannot be killed, so it is never drawn
+    if old.split() == new.split():
+        return True
+    old_match, new_match = ASSIGN.match(old), ASSIGN.match(new)
+    return bool(old_match and new_match and old_match.group(1).split() == new_match.group(1).split()
+                and is_zero(old_match.group(2)) and is_zero(new_match.group(2)))
 
 
 # Fixed operator list, in the order a line's choice is made from
@@ -107,7 +137,8 @@ def candidates(files):
             text = raw.strip()
             if not text or "\t" in text or "//" in text or SKIP.match(text) or STRUCTURE.match(text):
                 continue
-            operators = [name for name, apply in OPERATORS.items() if apply(text)]
+            operators = [name for name, apply in OPERATORS.items()
+                         if apply(text) and not same_value(text, apply(text))]
             if operators:
                 lines.append((str(path), number, text, kind_of(text), operators))
     return lines
