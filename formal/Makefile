@@ -1,4 +1,5 @@
-# Formal proofs: every task of every .sby file in this folder, or a subset, one line each
+# Formal proofs: every task of every .sby file in this folder and the mutant
+# proofs of equiv/, or a subset, one line each
 
 BUILD_DIR ?= ../build/formal
 SBY ?= sby
@@ -12,15 +13,22 @@ SBY_FILES := $(sort $(wildcard *.sby))
 tasks_of = $(or $(shell $(SBY) --dumptasks $(1) 2>/dev/null),$(error no tasks found in $(1), or $(SBY) failed))
 ALL_TASKS := $(foreach file,$(SBY_FILES),$(addprefix $(basename $(file))@,$(call tasks_of,$(file))))
 
+# Mutant rows proved equivalent to the RTL, one task each
+EQUIV_ROWS := M021 M027 M035 M038
+EQUIV_TASKS := $(addprefix equiv@,$(EQUIV_ROWS))
+ALL_TASKS += $(EQUIV_TASKS)
+
 # The quick run, which CI takes: every unit at its smaller sizes, one fabric
-# class, the read-data bound, the memory handler and the cheap covers
+# class, the read-data bound, the memory handler, the cheap covers and the
+# mutant proofs that take seconds
 QUICK_TASKS := hyl_fifo@depth1 hyl_fifo@depth2 hyl_fifo@depth3 hyl_fifo@depth4 hyl_fifo@depth8 \
 	hyl_rr_arb@n4 hyl_rr_arb@n9 hyl_rr_arb@n16 hyl_rr_arb@n9_cover \
 	hyl_fabric_ingress@depth2 hyl_fabric_ingress@depth4 hyl_fabric_ingress@depth4_cover \
 	hyl_fabric@srsp hyl_fabric_match@progress \
 	hyl_io_order@e4 hyl_io_order@e8 hyl_io_order@e4_cover hyl_io_bursts@b4 hyl_io_bursts@b4_cover \
 	hyl_io_read@order_cover hyl_snoop_filter@set3 hyl_snoop_filter@set4 hyl_snoop_filter@set3_cover \
-	hyl_mem_handler@safety hyl_mem_handler@reach
+	hyl_mem_handler@safety hyl_mem_handler@reach \
+	equiv@M021 equiv@M027 equiv@M038
 
 # A subset by name: make FORMAL_TASKS="hyl_fifo@depth1 hyl_rr_arb@n4"
 FORMAL_TASKS ?= $(ALL_TASKS)
@@ -31,7 +39,7 @@ endif
 TASKS := $(FORMAL_TASKS)
 RESULTS := $(addprefix $(BUILD_DIR)/,$(addsuffix .result,$(TASKS)))
 
-.PHONY: all quick clean FORCE
+.PHONY: all quick clean FORCE $(EQUIV_TASKS)
 
 all: $(RESULTS)
 	@test -n "$(RESULTS)" || { echo "formal: no proofs found"; exit 1; }
@@ -47,6 +55,16 @@ $(BUILD_DIR)/%.result: FORCE
 	@mkdir -p $(BUILD_DIR)
 	@./report.sh $(SBY) $(word 1,$(subst @, ,$*)) $(word 2,$(subst @, ,$*)) $(BUILD_DIR) >$@.tmp
 	@mv $@.tmp $@
+
+$(BUILD_DIR)/equiv@%.result: FORCE
+	@mkdir -p $(BUILD_DIR)
+	@python3 equiv/prove.py $* $(BUILD_DIR) >$@.tmp
+	@mv $@.tmp $@
+
+# One row on its own: make equiv@M027
+$(EQUIV_TASKS): %: $(BUILD_DIR)/%.result
+	@cat $<
+	@grep -q '^PASS ' $<
 
 clean:
 	rm -rf $(BUILD_DIR)
