@@ -359,6 +359,87 @@ wait of more than eight cycles. We did not cover a wait of the full 19
 cycles, because the cover needs 24 steps from reset and did not finish in
 the time we gave it.
 
+Mutants that cannot be killed
+-----------------------------
+
+A few rows of the mutant table change a line without changing what the
+design does, so no test can kill them. We prove such a row equivalent
+instead and mark it ``equivalent`` in its status column, which the mutant
+run accepts for a survivor.
+
+``formal/equiv/prove.py`` applies a row to a copy of the RTL exactly as the
+mutant runner does, finding the line by its old text, and proves that copy
+equal to a second copy of the unchanged RTL taken at the same time. The
+method comes from the file in ``formal/equiv/`` named after the row's module
+(``hyl_tracker_entry.sby``, ``hyl_tag_pipe.ys`` and so on). A row whose old
+text is not found exactly once, or that leaves its file as it was, fails,
+and so does a proof that is not decided within 600 s. Each row is a task
+named after it: ``make -C formal`` runs all four, ``make -C formal quick``
+the three that take seconds, and ``make -C formal equiv@M027`` one alone.
+
+====  =================  =====================================  ==================  ======  ======  =====
+Row   Module             Built as                               Method              Result  Time    Quick
+====  =================  =====================================  ==================  ======  ======  =====
+M021  hyl_fabric_up      WIDTH 53                               eqy, sat            pass    9.1 s   yes
+M038  hyl_maint_walker   non-inclusive                          eqy, sat            pass    7.4 s   yes
+M035  hyl_tag_pipe       non-inclusive, full size, without the  yosys equiv passes  pass    93.8 s
+                         filter pipeline
+M027  hyl_tracker_entry  request entry and writeback slot       miter, abc pdr      pass    9.2 s   yes
+====  =================  =====================================  ==================  ======  ======  =====
+
+The times come from one run of the four tasks, two at a time, with Yosys
+0.69, SBY 0.68 and eqy 3bee46b, while other work kept the load average near
+50 on eight cores.
+
+M021, M038 and M035 write a zero constant as a plain ``0`` (``source = 0;``
+in place of ``source = {`HYL_AGENT_W{1'b0}};``), which has the same value at
+any width. For the first two, eqy matches the nets of the two copies by name
+and proves them on one merged partition. We merge because a yosys run for
+each net's own partition took several times longer than the proof.
+
+eqy could not take the tag pipeline. Merging its partitions crashed the
+partitioner, and one collected group was still undecided after ten minutes.
+Left alone, it made thousands of partitions. M035 is
+therefore proved with the yosys passes ``equiv_make``, ``equiv_simple`` and
+``equiv_induct`` in one run. They match 5,368 nets of the two copies by
+name, registers included, and prove each from its own input cone, with the
+other matched nets as cut points. What is compared is ``hyl_tag_pipe`` with
+INCLUSIVE 0 and its default sizes (SLICE_ID 0, SET_W 10, TAG_ENTRY_W 43),
+with the ``hyl_filter_pipe`` instance taken out. Its outputs become inputs
+that both copies share, and its inputs are compared like outputs. This build
+calls ``line_of`` in all three of its places, and the function is the same
+in the inclusive build.
+
+M027 moves the reset value of ``vict_data_reg``, which needs a sequential
+proof. The harness ``tracker_entry_equiv.sv`` wraps two yosys miters of the
+original and the mutated module, one as a request entry (IS_WB 0) and one as
+a writeback slot (IS_WB 1). Both copies get the same inputs, free in every
+cycle, with reset forced in the first cycle and allowed in any later one.
+Every output is compared from the cycle after the first reset. The fields
+without a reset (line, agent, op, txid, cos, way, grant, wb_index and
+generation) are assumed to power up alike in the two copies, since they
+stand for the same flops. abc pdr proves the miter unbounded and needs no
+helper invariant.
+
+The row's earlier note said the value is overwritten at allocation, but
+allocation does not write ``vict_data_reg``. The register is read only while
+``vict_reg`` is set (in ``vict_send`` and ``maint_last_ready``), and the MISS
+result that sets ``vict_reg`` also writes ``vict_data_reg`` from its inputs
+alone. Its reset value is therefore never seen.
+
+To check that each method can fail, we applied faults that do change the
+design, from a scratch table and not as tasks. ``source = 1;`` in
+``hyl_fabric_up`` failed under eqy, a reset value of 1 for ``vict_reg``
+failed under pdr with the outputs apart at step 2, and
+``line_of[bit_index] = 1'b0;`` on the set bits failed under the equiv passes.
+
+``dv/mutants/draw.py`` no longer offers an operator whose new text has the
+value of the old one. That is a line that is unchanged apart from spacing,
+or an assignment whose old and new right-hand sides are both zero constants.
+Rows already in the table stay. A dry draw of 30 rows into a copy of the
+table (seed ``dry1``) drew none of that kind, where about 200 lines of the
+RTL would have offered one before.
+
 What is not proved
 ------------------
 
