@@ -1,6 +1,7 @@
 # Non-inclusive build at full size. The filter pipeline is the same in both
 # copies, so it is cut out: its outputs become inputs shared by the two and its
-# inputs are compared like outputs.
+# inputs are compared like outputs. The parser still resolves every module
+# under the black box, so the macro models are found with -y.
 read_slang --top hyl_tag_pipe -G INCLUSIVE=0 --blackboxed-module hyl_filter_pipe -y gold/dv/sram_models +incdir+gold/rtl/include gold/rtl/common/hyl_rr_arb.v gold/rtl/slice/hyl_tag_arb.v gold/rtl/common/hyl_sram_sp.v gold/rtl/slice/hyl_snoop_filter.v gold/rtl/slice/hyl_filter_ctl.v gold/rtl/slice/hyl_victim_writer.v gold/rtl/slice/hyl_filter_pipe.v gold/rtl/slice/hyl_tag_pipe.v
 prep -top hyl_tag_pipe
 flatten
