@@ -374,8 +374,9 @@ method comes from the file in ``formal/equiv/`` named after the row's module
 (``hyl_tracker_entry.sby``, ``hyl_tag_pipe.ys`` and so on). A row whose old
 text is not found exactly once, or that leaves its file as it was, fails,
 and so does a proof that is not decided within 600 s. Each row is a task
-named after it: ``make -C formal`` runs all four, ``make -C formal quick``
-the three that take seconds, and ``make -C formal equiv@M027`` one alone.
+named after it. ``make -C formal`` and ``make -C formal equiv`` run all
+four, ``make -C formal quick`` the three that take seconds, and
+``make -C formal equiv@M027`` one alone.
 
 ====  =================  =====================================  ==================  ======  ======  =====
 Row   Module             Built as                               Method              Result  Time    Quick

@@ -39,7 +39,7 @@ endif
 TASKS := $(FORMAL_TASKS)
 RESULTS := $(addprefix $(BUILD_DIR)/,$(addsuffix .result,$(TASKS)))
 
-.PHONY: all quick clean FORCE $(EQUIV_TASKS)
+.PHONY: all quick equiv clean FORCE $(EQUIV_TASKS)
 
 all: $(RESULTS)
 	@test -n "$(RESULTS)" || { echo "formal: no proofs found"; exit 1; }
@@ -49,6 +49,9 @@ all: $(RESULTS)
 
 quick:
 	@$(MAKE) --no-print-directory FORMAL_TASKS="$(QUICK_TASKS)" all
+
+equiv:
+	@$(MAKE) --no-print-directory FORMAL_TASKS="$(EQUIV_TASKS)" all
 
 # A task that fails still writes its line, so the others run on
 $(BUILD_DIR)/%.result: FORCE
