@@ -2584,6 +2584,7 @@ module tb_top #(
   `include "tb_tests_wb.svh"
   `include "tb_tests_maint.svh"
   `include "tb_tests_closure.svh"
+  `include "tb_tests_stress.svh"
 
   // Test selection
 
@@ -2694,6 +2695,8 @@ module tb_top #(
       "t_maint_range_refuse":  t_maint_range_refuse();
       "t_maint_flush_saturated": t_maint_flush_saturated();
       "t_maint_uniform_hits":  t_maint_uniform_hits();
+      "t_slice_full":          t_slice_full();
+      "t_slice_full_maint":    t_slice_full_maint();
       default:              $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();
