@@ -14,6 +14,7 @@
 
   int     full_slice = -1;
   bit     full_counting = 1'b0;
+  int     full_first_commit;
   longint full_core_sent;
   longint full_core_taken;
   longint full_core_done;
@@ -134,8 +135,8 @@
       if (writes_waiting > full_io_writes_most) full_io_writes_most = writes_waiting;
       if (reads_waiting > IO_BURSTS_OPEN && !full_io_reads_over) begin
         full_io_reads_over = 1'b1;
-        tb_error($sformatf("%0d I/O read bursts accepted and waiting for R, limit %0d",
-                           reads_waiting, IO_BURSTS_OPEN));
+        tb_error($sformatf("%0d I/O read bursts accepted and waiting for R, limit %0d (the last ID %0h at %0h)",
+                           reads_waiting, IO_BURSTS_OPEN, io_arid, io_araddr));
         u_io.report_open();
       end
       if (writes_waiting > IO_BURSTS_OPEN && !full_io_writes_over) begin
@@ -280,6 +281,7 @@
     end
     full_slice = slice;
     full_counts_clear();
+    full_first_commit = commit_log.size();
     full_counting = 1'b1;
   endtask
 
@@ -296,9 +298,34 @@
     end
   endtask
 
+  // Tracker transactions of one line commit in the order their entries were
+  // taken, also for requests that waited outside a full slice
+  function automatic void full_order_check(string what, int first);
+    longint last_alloc[longint];
+    int late;
+    late = 0;
+    for (int i = first; i < commit_log.size(); i++) begin
+      if (commit_log[i].entry >= SLICE_ENTRIES) continue;
+      if (last_alloc.exists(commit_log[i].line) &&
+          commit_log[i].alloc_cycle < last_alloc[commit_log[i].line]) begin
+        late++;
+        if (late <= 4)
+          tb_error($sformatf("%s: slice %0d entry %0d line %0h agent %0d txn %0d taken at cycle %0d committed after one taken at %0d",
+                             what, commit_log[i].slice, commit_log[i].entry, commit_log[i].line,
+                             commit_log[i].agent, commit_log[i].txn, commit_log[i].alloc_cycle,
+                             last_alloc[commit_log[i].line]));
+      end else begin
+        last_alloc[commit_log[i].line] = commit_log[i].alloc_cycle;
+      end
+    end
+    $display("%s: %0d commits checked for arrival order, %0d out of order", what,
+             commit_log.size() - first, late);
+  endfunction
+
   // The counts of one phase, and the checks once the traffic has drained
   function automatic void full_count_end(string what);
     full_counting = 1'b0;
+    full_order_check(what, full_first_commit);
     $display("MEASURE %s_most_open=%0d cycles_at_limit=%0d", what, full_open_most,
              full_open_cycles);
     $display("MEASURE %s_most_taken=%0d at cycle %0d with %0d entries busy", what, full_taken_most,
