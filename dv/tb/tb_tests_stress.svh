@@ -2,6 +2,7 @@
 
   localparam int SLICE_ENTRIES = 32;
   localparam int IO_BURSTS_OPEN = 16;
+  localparam int REQUEST_DEPTH = 2;
   localparam int FULL_SETS = 8;
   localparam int FULL_WALK_SETS = 4;
   localparam int FULL_LINES_PER_CORE = 16;
@@ -238,6 +239,7 @@
   task automatic full_io_traffic(longint lines[$]);
     while (full_io_on) begin
       @(posedge clk);
+      if (!full_io_on) break;
       if ($urandom_range(99) < 40) continue;
       if ($urandom_range(1)) begin
         if (u_io.reads_open.size() + u_io.ar_queue.size() < 20)
@@ -277,7 +279,7 @@
   // Counting starts with nothing open and every request credit back at its core
   task automatic full_count_begin(int slice);
     for (int c = 0; c < CORES; c++) begin
-      while (full_req_credits[c] < 2) @(posedge clk);
+      while (full_req_credits[c] < REQUEST_DEPTH) @(posedge clk);
     end
     full_slice = slice;
     full_counts_clear();
