@@ -2585,6 +2585,7 @@ module tb_top #(
   `include "tb_tests_maint.svh"
   `include "tb_tests_closure.svh"
   `include "tb_tests_mutant.svh"
+  `include "tb_tests_stress.svh"
 
   // Test selection
 
@@ -2697,6 +2698,8 @@ module tb_top #(
       "t_maint_uniform_hits":  t_maint_uniform_hits();
       "t_readshared_lost_dirty": t_readshared_lost_dirty();
       "t_io_cancel_victim":    t_io_cancel_victim();
+      "t_slice_full":          t_slice_full();
+      "t_slice_full_maint":    t_slice_full_maint();
       default:              $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();
