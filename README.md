@@ -72,11 +72,27 @@ AXI4 slave, and software over APB. One clock near 400 MHz runs everything.
   interrupt, ECC logs and event counters, with a C header in
   `sw/hyl_llc_regs.h`.
 
-## Builds
+## Builds, parameters and ports
 
-The top level is `hyl_llc_top`. Parameter `INCLUSIVE` selects the build
-(1 inclusive, 0 non-inclusive). `SET_W` (default 10) reduces the sets per
-slice, which the layout run uses.
+The top level is `hyl_llc_top`. Both builds have the same ports.
+
+| Parameter | Default | Meaning |
+|---|---|---|
+| `INCLUSIVE` | 1 | 1 builds the inclusive LLC, whose tags hold the core-valid vector; 0 builds the non-inclusive LLC with a snoop filter per slice |
+| `SET_W` | 10 | Sets per slice as a power of two; the layout run uses 5 |
+
+| Ports | Kind | Width | Use |
+|---|---|---|---|
+| `clk`, `rst` | input | 1 | One clock near 400 MHz, synchronous reset, active high |
+| `s_core_req_*`, `s_core_ursp_*`, `s_core_srsp_*`, `s_core_udat_*` | valid and flit in, credit out, per core | flits of 53, 52, 13 and 267 bits | Requests, CompAck and other responses, snoop responses and data from the eight cores |
+| `m_core_snp_*`, `m_core_drsp_*`, `m_core_ddat_*` | valid and flit out, credit in, per core | flits of 52, 17 and 274 bits | Snoops, completions and read data to the eight cores |
+| `m_mem_*` | two AXI4 masters | 512-bit data, 48-bit address, 7-bit ID | Memory, port p serving slices 4p to 4p+3 |
+| `s_io_*` | AXI4 slave | 256-bit data, 48-bit address, 8-bit ID | Coherent I/O |
+| `s_apb_*` | APB slave | 12-bit address, 32-bit data | Registers (`sw/hyl_llc_regs.h`) |
+| `irq` | output | 1 | Interrupt |
+
+The flit layouts, credits, transactions, registers and every ordering rule
+are in `doc/interface.rst`.
 
 ## Layout of the repository
 
