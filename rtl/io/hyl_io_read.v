@@ -64,9 +64,10 @@ module hyl_io_read (
   wire               ar_pop;
   wire    [     1:0] ar_count;
   wire               info_in_ready;
+  wire               bursts_room;
 
   // Both queues take the burst in the cycle it is accepted
-  assign s_io_arready = link_up && ar_in_ready && info_in_ready && !rst;
+  assign s_io_arready = link_up && ar_in_ready && info_in_ready && bursts_room && !rst;
 
   hyl_fifo #(
       .DEPTH(2),
@@ -175,10 +176,11 @@ module hyl_io_read (
   wire              info_valid;
   wire [INFO_W-1:0] info_head;
   wire              info_pop;
-  wire [       4:0] info_count;
+  wire [       3:0] info_count;
 
+  // The R walker holds the oldest burst, so the queue needs one entry less
   hyl_fifo #(
-      .DEPTH(BURSTS),
+      .DEPTH(BURSTS - 1),
       .WIDTH(INFO_W)
   ) u_info_fifo (
       .clk    (clk),
@@ -223,6 +225,11 @@ module hyl_io_read (
   wire                    walk_run_end = walk_last || (walk_next_addr[11:6] != walk_addr_reg[11:6]);
   wire                    walk_free = walk_go && walk_run_end && !walk_err_reg;
   wire                    walk_load = (!walk_valid_reg || (walk_go && walk_last)) && info_valid;
+
+  // A burst waits until its RLAST is taken, so the R register counts too
+  wire [             4:0] bursts_waiting = {1'b0, info_count} + {4'd0, walk_valid_reg} +
+      {4'd0, r_valid_reg && r_last_reg};
+  assign bursts_room = (bursts_waiting < BURSTS);
 
   // CompAck pick
   wire                    ack_go;
@@ -427,7 +434,7 @@ module hyl_io_read (
   };
 
   // Occupancy, the grant and the kind bits of the txid are not needed here
-  wire unused_ok = &{1'b0, ar_count, info_count, ar_span[5:0], data_flit[`HYL_DDAT_GRANT],
+  wire unused_ok = &{1'b0, ar_count, ar_span[5:0], data_flit[`HYL_DDAT_GRANT],
       data_flit[`HYL_DDAT_TXID]};
 
 endmodule
