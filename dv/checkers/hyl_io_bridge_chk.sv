@@ -68,6 +68,7 @@ module hyl_io_bridge_chk #(
   localparam int IDS = 1 << `HYL_IO_ID_W;
   localparam int TXIDS = 1 << `HYL_TXID_W;
   localparam int HANDLES = 1 << (`HYL_SLICE_W + `HYL_ENTRY_W);
+  localparam int READS_WAITING = 16;
 
   wire aw_take = s_io_awvalid && s_io_awready;
   wire w_take = s_io_wvalid && s_io_wready;
@@ -200,6 +201,25 @@ module hyl_io_bridge_chk #(
   assert property (@(posedge clk) disable iff (rst)
       (s_ddat_valid |-> ddat_free > 0) and ddat_free <= DDAT_DEPTH)
   else $error("hyl_io_bridge: downstream data credits at %0d", ddat_free);
+
+  // ---------------------------------------------------------------------------
+  // Accepted read bursts until RLAST is taken
+
+  int reads_waiting;
+
+  always_ff @(posedge clk) begin
+    if (rst) reads_waiting <= 0;
+    else reads_waiting <= reads_waiting + int'(ar_take) - int'(r_take && s_io_rlast);
+  end
+
+  a_reads_waiting :
+  assert property (@(posedge clk) disable iff (rst) reads_waiting <= READS_WAITING)
+  else $error("hyl_io_bridge: %0d read bursts accepted and waiting for R", reads_waiting);
+
+  a_ar_closed_when_full :
+  assert property (@(posedge clk) disable iff (rst)
+      reads_waiting == READS_WAITING |-> !s_io_arready)
+  else $error("hyl_io_bridge: ARREADY with %0d read bursts waiting", READS_WAITING);
 
   // ---------------------------------------------------------------------------
   // Per-ID order of R and B, and the write data of every burst

@@ -11,6 +11,7 @@ module tb_io_bridge;
   localparam int SRSP_DEPTH = 2;
   localparam int UDAT_DEPTH = 2;
   localparam int SLOTS = 16;
+  localparam int READS_WAITING = 16;
   localparam int HANDLES = 256;
   localparam int OWNERS = 4;
   localparam logic [1:0] BURST_FIXED = 2'b00;
@@ -304,6 +305,8 @@ module tb_io_bridge;
   int writes_in_flight = 0;
   int max_reads_in_flight = 0;
   int max_writes_in_flight = 0;
+  int reads_waiting = 0;
+  int max_reads_waiting = 0;
   longint n_bursts_r = 0;
   longint n_bursts_w = 0;
   longint n_err_bursts = 0;
@@ -588,6 +591,7 @@ module tb_io_bridge;
     udat_held = 0;
     reads_in_flight = 0;
     writes_in_flight = 0;
+    reads_waiting = 0;
     init_pending = 1;
     init_due = cycle + rand_range(10, 300);
   endtask
@@ -895,6 +899,14 @@ module tb_io_bridge;
     end
     if (s_io_bvalid && s_io_bready) check_b(t);
     if (s_io_rvalid && s_io_rready) check_r(t);
+
+    // Accepted read bursts still waiting for RLAST
+    if (s_io_arvalid && s_io_arready) reads_waiting++;
+    if (s_io_rvalid && s_io_rready && s_io_rlast) reads_waiting--;
+    if (reads_waiting > max_reads_waiting) max_reads_waiting = reads_waiting;
+    if (s_io_arvalid && s_io_arready && reads_waiting > READS_WAITING)
+      fail($sformatf("%0d read bursts accepted and waiting for R, limit %0d", reads_waiting,
+                     READS_WAITING));
   endtask
 
   task automatic check_b(longint t);
@@ -1304,6 +1316,20 @@ module tb_io_bridge;
       fail($sformatf("%0d line reads in flight at most, not %0d", max_reads_in_flight, SLOTS));
     if (max_writes_in_flight != SLOTS)
       fail($sformatf("%0d line writes in flight at most, not %0d", max_writes_in_flight, SLOTS));
+
+    // R held back, so accepted reads pile up to the limit
+    defaults();
+    gen_w_pct = 0;
+    gen_r_pct = 100;
+    r_out_max = 32;
+    ar_valid_pct = 100;
+    rready_pct = 0;
+    max_reads_waiting = 0;
+    wait_cycles(3000);
+    rready_pct = 70;
+    drain("R held back");
+    if (max_reads_waiting != READS_WAITING)
+      fail($sformatf("%0d read bursts waiting at most, not %0d", max_reads_waiting, READS_WAITING));
 
     // Reset in the middle of traffic, twice, with an access waiting in the
     // first cycle after each reset
