@@ -1,6 +1,7 @@
 // Formal harness for hyl_io_read: R bursts leave in the order their AR was
-// taken, each with its own ID, AxLEN + 1 beats and RLAST on the last. The
-// master numbers its bursts in ARID[4:0], which the bridge does not read.
+// taken, each with its own ID, AxLEN + 1 beats and RLAST on the last, and at
+// most 16 bursts wait for RLAST. The master numbers its bursts in ARID[4:0],
+// which the bridge does not read.
 `include "hyl_defs.vh"
 
 module hyl_io_read_fv (
@@ -25,7 +26,8 @@ module hyl_io_read_fv (
   localparam SEQ_W = 5;
   localparam HIGH_W = `HYL_IO_ID_W - SEQ_W;
   localparam NUMBERS = 1 << SEQ_W;
-  localparam INFO_DEPTH = 16;
+  localparam READS_WAITING = 16;
+  localparam INFO_DEPTH = 15;
   localparam INFO_ADDR_W = 4;
   localparam INFO_W = `HYL_IO_ID_W + 12 + 8 + 3 + 2;
 
@@ -125,7 +127,7 @@ module hyl_io_read_fv (
       a_r_for_a_burst : assert (!s_io_rvalid || (outstanding != '0));
       a_r_id : assert (!s_io_rvalid || (s_io_rid == expected_id));
       a_r_last : assert (!s_io_rvalid || (s_io_rlast == (beat_reg == expected_length)));
-      a_bursts_in_flight : assert (outstanding <= INFO_DEPTH + 2);
+      a_bursts_in_flight : assert (outstanding <= READS_WAITING);
       c_second_burst_out :
       cover (r_take && s_io_rlast && (expected_number_reg == 1) && (expected_length != 0));
     end
@@ -143,10 +145,17 @@ module hyl_io_read_fv (
   wire [SEQ_W-1:0] head_number = walker_number + dut.walk_valid_reg;
   wire [7:0] walker_sent = last_waiting ? 8'd0 : beat_reg + dut.r_valid_reg;
 
+  // Queue positions wrap at 15, which is not a power of two
+  function automatic [INFO_ADDR_W-1:0] info_slot(input [INFO_ADDR_W:0] position);
+    info_slot = (position >= INFO_DEPTH) ? INFO_ADDR_W'(position - INFO_DEPTH) :
+        position[INFO_ADDR_W-1:0];
+  endfunction
+
   always_comb begin
     if (!rst) begin
+      h_info_pointers : assert ((info_rd_ptr < INFO_DEPTH) && (info_wr_ptr < INFO_DEPTH));
       h_info_span :
-      assert ((info_count <= INFO_DEPTH) && (info_wr_ptr == info_rd_ptr + info_count[INFO_ADDR_W-1:0]));
+      assert ((info_count <= INFO_DEPTH) && (info_wr_ptr == info_slot(info_rd_ptr + info_count)));
       h_outstanding : assert (outstanding == info_count + dut.walk_valid_reg + last_waiting);
       h_register_beat : assert (!dut.r_valid_reg || (beat_reg <= expected_length));
       h_register_id : assert (!dut.r_valid_reg || (dut.r_id_reg == expected_id));
@@ -169,7 +178,7 @@ module hyl_io_read_fv (
   genvar k;
   generate
     for (k = 0; k < INFO_DEPTH; k = k + 1) begin : g_info
-      wire [INFO_ADDR_W-1:0] slot = info_rd_ptr + k;
+      wire [INFO_ADDR_W-1:0] slot = info_slot(info_rd_ptr + k);
       wire [INFO_W-1:0] entry = dut.u_info_fifo.storage_reg[slot];
       wire [SEQ_W-1:0] number = head_number + k;
 
