@@ -78,9 +78,9 @@ module hyl_io_read_fv_chk (
         ) + 1
     );
 
-  // The burst queue's 16 entries, the walker and the R register
+  // The specification's limit of read bursts waiting for R
   a_bursts_in_flight :
-  assert property (@(posedge clk) disable iff (rst) bursts.size() <= 18)
+  assert property (@(posedge clk) disable iff (rst) bursts.size() <= 16)
   else $error("hyl_io_read: %0d bursts taken and not answered", $sampled(bursts.size()));
 
 endmodule
