@@ -1,4 +1,4 @@
-+define+HYL_SRAM_MODELS
++define+HYL_SIM
 -f rtl/hyl_llc.f
 dv/sram_models/fakeram7_128x64.v
 dv/sram_models/fakeram7_2048x39.v

@@ -1,4 +1,4 @@
-+define+HYL_SRAM_MODELS
++define+HYL_SIM
 +incdir+dv/tb
 -f rtl/hyl_llc_sim.f
 +incdir+dv/tb

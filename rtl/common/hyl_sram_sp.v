@@ -35,17 +35,10 @@ module hyl_sram_sp #(
 
   wire [WIDTH-1:0] read_data;
 
-`ifndef SYNTHESIS
+`ifdef HYL_SIM
   // Test hook. The tile that holds the bit does the flip, and the task waits
   // for it so that several flips in one time step all land. Macro tiles flip
-  // only with the simulation models compiled in (HYL_SRAM_MODELS), because
-  // lint reads the macros as black boxes and leaves the hook unconnected.
-`ifdef HYL_SRAM_MODELS
-  localparam MODELS_PRESENT = 1;
-`else
-  localparam MODELS_PRESENT = 0;
-`endif
-
+  // through the SRAM models, which every simulation build compiles in.
   // verilator lint_off UNUSEDSIGNAL
   // verilator lint_off UNDRIVEN
   event   flip_event;
@@ -59,8 +52,6 @@ module hyl_sram_sp #(
     begin
       if (addr_index < 0 || addr_index >= DEPTH || bit_index < 0 || bit_index >= WIDTH) begin
         $error("hyl_sram_sp: tb_flip(%0d, %0d) outside the array", addr_index, bit_index);
-      end else if (USE_MACRO && !MODELS_PRESENT) begin
-        $error("hyl_sram_sp: tb_flip needs the SRAM models (define HYL_SRAM_MODELS)");
       end else begin
         flip_addr = addr_index;
         flip_bit  = bit_index;
@@ -281,7 +272,7 @@ module hyl_sram_sp #(
             end
           endcase
 
-`ifdef HYL_SRAM_MODELS
+`ifdef HYL_SIM
           always @(flip_event) begin
             if ((flip_addr >> MACRO_ADDR_W) == r && flip_bit / MACRO_WIDTH == c) begin
               g_tile.u_macro.tb_flip(flip_addr % MACRO_DEPTH, flip_bit % MACRO_WIDTH);
@@ -309,7 +300,7 @@ module hyl_sram_sp #(
 
       assign read_data = read_reg;
 
-`ifndef SYNTHESIS
+`ifdef HYL_SIM
       always @(flip_event) begin
         array_reg[flip_addr][flip_bit] <= ~array_reg[flip_addr][flip_bit];
         ->flip_done;

@@ -288,7 +288,7 @@ module hyl_data_array #(
     end
   endgenerate
 
-`ifndef SYNTHESIS
+`ifdef HYL_SIM
   // Test hook: bits 0 to 255 are data, 256 to 287 the check bytes
   task tb_flip(input [1:0] flip_bank, input [12:0] row, input [8:0] bit_index);
     integer row_index;

@@ -1,5 +1,5 @@
 +incdir+rtl/include
-+define+HYL_SRAM_MODELS
++define+HYL_SIM
 dv/sram_models/fakeram7_128x64.v
 dv/sram_models/fakeram7_2048x39.v
 dv/sram_models/fakeram7_256x256.v

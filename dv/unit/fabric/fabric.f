@@ -1,4 +1,5 @@
 +incdir+rtl/include
++define+HYL_SIM
 rtl/common/hyl_fifo.v
 rtl/common/hyl_rr_arb.v
 rtl/fabric/hyl_fabric_ingress.v

@@ -1,5 +1,5 @@
 +incdir+rtl/include
-+define+HYL_SRAM_MODELS
++define+HYL_SIM
 dv/sram_models/fakeregfile_128x64.v
 dv/sram_models/fakeregfile_32x46.v
 dv/sram_models/fakeregfile_64x64.v
