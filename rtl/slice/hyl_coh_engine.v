@@ -134,52 +134,52 @@ module hyl_coh_engine #(
   localparam [2:0] QUEUE_FULL = 3'd4;
   localparam [`HYL_SLICE_W-1:0] MY_SLICE = SLICE_ID;
 
-  // Requester as a core bit
-  wire is_core = !d_agent[`HYL_AGENT_W-1];
-  wire [`HYL_CORE_W-1:0] req_id = d_agent[`HYL_CORE_W-1:0];
-  wire [`HYL_NUM_CORES-1:0] req_bit = is_core ? ({{(`HYL_NUM_CORES - 1) {1'b0}}, 1'b1} << req_id) :
-      {`HYL_NUM_CORES{1'b0}};
-  wire [`HYL_NUM_CORES-1:0] others = d_cv & ~req_bit;
-  wire any_other = others != {`HYL_NUM_CORES{1'b0}};
-  wire present = (d_cv & req_bit) != {`HYL_NUM_CORES{1'b0}};
-  wire fwd_other = others[d_fwd];
-  wire owner_case = d_excl && any_other;
-
-  // Owner as an index and the number of other holders
-  reg [`HYL_CORE_W-1:0] owner_id;
-  reg [3:0] other_count;
   integer core;
-
-  always @(*) begin
-    owner_id    = {`HYL_CORE_W{1'b0}};
-    other_count = 4'd0;
-    for (core = `HYL_NUM_CORES - 1; core >= 0; core = core - 1) begin
-      if (others[core]) begin
-        owner_id    = core[`HYL_CORE_W-1:0];
-        other_count = other_count + 1'b1;
-      end
-    end
-  end
-
-  wire is_read_shared = d_op == `HYL_REQ_READ_SHARED;
-  wire is_upgrade = d_op == `HYL_REQ_UPGRADE;
-  wire is_writeback = d_op[1:0] == `HYL_URSP_WRITE_BACK;
-  wire is_io_read = d_op == `HYL_REQ_IO_READ;
-  wire is_io_full = d_op == `HYL_REQ_IO_WRITE_FULL;
-  wire is_io_write = is_io_full || (d_op == `HYL_REQ_IO_WRITE_PART);
-
-  // Maintenance: a clean snoops an exclusive owner with SnpOnce, a flush
-  // invalidates every holder, and dirty data of either goes to memory
-  wire is_maint = d_agent == `HYL_MAINT_AGENT;
-  wire maint_flush = d_op == `HYL_REQ_MAINT_FLUSH;
-  wire maint_snoop = maint_flush ? any_other : owner_case;
-  wire maint_wb = d_dirty_bit || owner_case;
-
-  // Presence after the transaction
-  reg [2:0] pmode;
 
   generate
     if (INCLUSIVE != 0) begin : g_inclusive_table
+      // Requester as a core bit
+      wire is_core = !d_agent[`HYL_AGENT_W-1];
+      wire [`HYL_CORE_W-1:0] req_id = d_agent[`HYL_CORE_W-1:0];
+      wire [`HYL_NUM_CORES-1:0] req_bit = is_core ? ({{(`HYL_NUM_CORES - 1) {1'b0}}, 1'b1} << req_id) :
+          {`HYL_NUM_CORES{1'b0}};
+      wire [`HYL_NUM_CORES-1:0] others = d_cv & ~req_bit;
+      wire any_other = others != {`HYL_NUM_CORES{1'b0}};
+      wire present = (d_cv & req_bit) != {`HYL_NUM_CORES{1'b0}};
+      wire fwd_other = others[d_fwd];
+      wire owner_case = d_excl && any_other;
+
+      // Owner as an index and the number of other holders
+      reg [`HYL_CORE_W-1:0] owner_id;
+      reg [3:0] other_count;
+
+      always @(*) begin
+        owner_id    = {`HYL_CORE_W{1'b0}};
+        other_count = 4'd0;
+        for (core = `HYL_NUM_CORES - 1; core >= 0; core = core - 1) begin
+          if (others[core]) begin
+            owner_id    = core[`HYL_CORE_W-1:0];
+            other_count = other_count + 1'b1;
+          end
+        end
+      end
+
+      wire is_read_shared = d_op == `HYL_REQ_READ_SHARED;
+      wire is_upgrade = d_op == `HYL_REQ_UPGRADE;
+      wire is_writeback = d_op[1:0] == `HYL_URSP_WRITE_BACK;
+      wire is_io_read = d_op == `HYL_REQ_IO_READ;
+      wire is_io_full = d_op == `HYL_REQ_IO_WRITE_FULL;
+      wire is_io_write = is_io_full || (d_op == `HYL_REQ_IO_WRITE_PART);
+
+      // Maintenance: a clean snoops an exclusive owner with SnpOnce, a flush
+      // invalidates every holder, and dirty data of either goes to memory
+      wire is_maint = d_agent == `HYL_MAINT_AGENT;
+      wire maint_flush = d_op == `HYL_REQ_MAINT_FLUSH;
+      wire maint_snoop = maint_flush ? any_other : owner_case;
+      wire maint_wb = d_dirty_bit || owner_case;
+
+      // Presence after the transaction
+      reg [2:0] pmode;
 
       hyl_presence u_presence (
           .cv_in       (d_cv),
@@ -657,30 +657,10 @@ module hyl_coh_engine #(
         a_mem_read          = f_mem_read;
         a_repl_valid        = f_repl_valid;
         a_repl_op           = f_repl_op;
-        pmode               = 3'd0;
       end
 
-      // The inclusive table's inputs and helpers
-      wire unused_inclusive = &{
-        1'b0,
-        d_vict_empty,
-        d_vict_excl,
-        owner_id,
-        other_count,
-        owner_case,
-        present,
-        fwd_other,
-        is_read_shared,
-        is_upgrade,
-        is_writeback,
-        is_io_read,
-        is_io_write,
-        pmode,
-        is_maint,
-        maint_flush,
-        maint_snoop,
-        maint_wb
-      };
+      // Victim inputs that only the inclusive table reads
+      wire unused_inclusive = &{1'b0, d_vict_empty, d_vict_excl};
     end
   endgenerate
 
