@@ -463,7 +463,6 @@ module hyl_tag_pipe #(
   wire [SET_W*40-1:0] req_sets;
   wire [`HYL_DUSE_W*40-1:0] arb_duse;
   wire arb_valid;
-  wire [39:0] arb_grant_vec;
   wire [`HYL_ID_W-1:0] arb_id;
   wire scan_grant;
 
@@ -488,12 +487,11 @@ module hyl_tag_pipe #(
       .decide_valid(d_valid_reg),
       .decide_bank(d_line_reg[1:0]),
       .grant_valid(arb_valid),
-      .grant(arb_grant_vec),
+      .grant(arb_grant),
       .grant_id(arb_id),
       .write_in_3(write_in_3)
   );
 
-  assign arb_grant = arb_grant_vec;
   assign s_scan_ready = scan_grant;
 
   reg [`HYL_LINE_W-1:0] arb_line;
@@ -517,7 +515,7 @@ module hyl_tag_pipe #(
       arb_kind = `HYL_PASS_SCAN;
     end
     for (req = 0; req < 40; req = req + 1) begin
-      if (arb_grant_vec[req]) begin
+      if (arb_grant[req]) begin
         arb_line = arb_line | req_line[req*`HYL_LINE_W+:`HYL_LINE_W];
         arb_kind = arb_kind | req_kind[req*`HYL_PASS_W+:`HYL_PASS_W];
       end
@@ -962,7 +960,7 @@ module hyl_tag_pipe #(
           .clk              (clk),
           .rst              (rst),
           .init_done        (sf_init_done),
-          .arb_grant        (arb_grant_vec),
+          .arb_grant        (arb_grant),
           .req_duse         (req_duse),
           .arb_duse         (arb_duse),
           .ent_line         (req_line[`HYL_LINE_W*`HYL_ENTRIES-1:0]),
