@@ -121,19 +121,19 @@ module hyl_io_wfill #(
   reg run_first_half_reg;
 
   // Half line being gathered
-  reg acc_valid_reg;
-  reg acc_flush_reg;
-  reg acc_run_end_reg;
-  reg [SLOT_W:0] acc_row_reg;
-  reg [`HYL_BEAT_W-1:0] acc_data_reg;
-  reg [BYTES-1:0] acc_strb_reg;
+  reg gather_valid_reg;
+  reg gather_flush_reg;
+  reg gather_run_end_reg;
+  reg [SLOT_W:0] gather_row_reg;
+  reg [`HYL_BEAT_W-1:0] gather_data_reg;
+  reg [BYTES-1:0] gather_strb_reg;
 
-  wire acc_ok = !(acc_valid_reg && acc_flush_reg && port_busy);
-  wire acc_continue = acc_valid_reg && !acc_flush_reg;
-  wire flush_now = acc_valid_reg && acc_flush_reg && !port_busy;
+  wire gather_ok = !(gather_valid_reg && gather_flush_reg && port_busy);
+  wire gather_continue = gather_valid_reg && !gather_flush_reg;
+  wire flush_now = gather_valid_reg && gather_flush_reg && !port_busy;
 
   wire new_run = !walk_err_reg && !run_open_reg;
-  wire beat_ok = walk_err_reg || ((run_open_reg || slot_free_valid) && acc_ok);
+  wire beat_ok = walk_err_reg || ((run_open_reg || slot_free_valid) && gather_ok);
   wire w_take = s_io_wvalid && s_io_wready;
   wire walk_last = (walk_left_reg == 8'd0);
   wire walk_load = (!walk_valid_reg || (w_take && walk_last)) && aw_head_valid && burst_free_valid;
@@ -224,11 +224,11 @@ module hyl_io_wfill #(
 
   always @(posedge clk) begin
     if (rst) begin
-      acc_valid_reg <= 1'b0;
+      gather_valid_reg <= 1'b0;
     end else if (w_take && !walk_err_reg) begin
-      acc_valid_reg <= 1'b1;
+      gather_valid_reg <= 1'b1;
     end else if (flush_now) begin
-      acc_valid_reg <= 1'b0;
+      gather_valid_reg <= 1'b0;
     end
   end
 
@@ -236,21 +236,21 @@ module hyl_io_wfill #(
     if (w_take && !walk_err_reg) begin
       for (k = 0; k < BYTES; k = k + 1) begin
         if (beat_strb[k]) begin
-          acc_data_reg[k*8+:8] <= s_io_wdata[k*8+:8];
+          gather_data_reg[k*8+:8] <= s_io_wdata[k*8+:8];
         end
       end
-      acc_strb_reg    <= (acc_continue ? acc_strb_reg : {BYTES{1'b0}}) | beat_strb;
-      acc_row_reg     <= {beat_slot, walk_addr_reg[5]};
-      acc_flush_reg   <= chunk_end;
-      acc_run_end_reg <= run_end;
+      gather_strb_reg    <= (gather_continue ? gather_strb_reg : {BYTES{1'b0}}) | beat_strb;
+      gather_row_reg     <= {beat_slot, walk_addr_reg[5]};
+      gather_flush_reg   <= chunk_end;
+      gather_run_end_reg <= run_end;
     end
   end
 
   assign row_write_valid   = flush_now;
-  assign row_write_index   = acc_row_reg;
-  assign row_write_data    = acc_data_reg;
-  assign row_write_strb    = acc_strb_reg;
-  assign row_write_run_end = acc_run_end_reg;
+  assign row_write_index   = gather_row_reg;
+  assign row_write_data    = gather_data_reg;
+  assign row_write_strb    = gather_strb_reg;
+  assign row_write_run_end = gather_run_end_reg;
 
   wire unused_ok = &{1'b0, aw_count};
 
