@@ -9,7 +9,7 @@
 module hyl_apb_regs #(
     parameter INCLUSIVE = 1,
     parameter SET_W = `HYL_SET_W,
-    parameter FILTER_WAYS = 12
+    parameter FILTER_WAYS = `HYL_FILTER_WAYS
 ) (
     input wire clk,
     input wire rst,

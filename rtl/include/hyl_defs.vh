@@ -28,6 +28,7 @@
 `define HYL_TAG_W 29
 `define HYL_WAYS 16
 `define HYL_WAY_W 4
+`define HYL_FILTER_WAYS 12
 `define HYL_ENTRIES 32
 `define HYL_ENTRY_W 5
 `define HYL_TXID_W 6

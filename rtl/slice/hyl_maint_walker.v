@@ -13,7 +13,7 @@ module hyl_maint_walker #(
     parameter SLICE_ID = 0,
     parameter INCLUSIVE = 1,
     parameter SET_W = `HYL_SET_W,
-    parameter FILTER_WAYS = 12,
+    parameter FILTER_WAYS = `HYL_FILTER_WAYS,
     parameter MAX_TXNS = 4,
     parameter MAX_SCANS = 7,
     parameter BACKOFF = 7

@@ -9,7 +9,7 @@
 // victim's entry again for its back-invalidation.
 module hyl_snoop_filter #(
     parameter SET_W = `HYL_SET_W,
-    parameter WAYS  = 12,
+    parameter WAYS  = `HYL_FILTER_WAYS,
     parameter WAY_W = 4
 ) (
     input  wire clk,

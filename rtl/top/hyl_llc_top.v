@@ -218,7 +218,7 @@ module hyl_llc_top #(
   wire [NS-1:0] slice_mem_wr_err;
 
   // Maintenance broadcast and per-slice completion
-  localparam FILTER_WAYS = 12;
+  localparam FILTER_WAYS = `HYL_FILTER_WAYS;
   wire maint_start;
   wire maint_flush;
   wire maint_range;
