@@ -230,7 +230,7 @@ module hyl_coh_engine #(
             if (!d_head) begin
               a_act = `HYL_ACT_NOP;
             end else if (d_hit && d_hit_locked) begin
-              // The line is a victim being back-invalidated
+              // The line is a victim being replaced or back-invalidated
               a_act      = `HYL_ACT_PARK;
               a_retry_ok = 1'b1;
             end else if (is_maint) begin
