@@ -13,16 +13,12 @@ and SRAM.
 
 Shared widths, opcodes and flit layouts live in ``rtl/include/hyl_defs.vh``.
 ``rtl/hyl_llc.f`` lists the design for synthesis and ``rtl/hyl_llc_sim.f``
-adds the SRAM simulation models. Handshakes, queues and invariants are
-checked by SystemVerilog checkers under ``dv/checkers``, bound to the units
-from outside the RTL.
-
-Two parts of the slice were being reworked while this was written: the
-integration of the snoop filter for the non-inclusive build (in
-``hyl_tag_pipe``, ``hyl_coh_engine`` and ``hyl_slice``), and the ordering
-and throughput of the tracker, the pass arbiter and the memory handler. The
-structure below is stable. Details of those files that are likely to change
-are marked as current behaviour.
+adds the SRAM simulation models and defines ``HYL_SIM``, the one macro that
+admits the simulation-only code of the RTL (the bit-flip hooks of the SRAM
+wrappers and the data array). Synthesis and lint never define it, and
+``make elab`` checks that the elaborated netlist holds none of that code.
+Handshakes, queues and invariants are checked by SystemVerilog checkers under
+``dv/checkers``, bound to the units from outside the RTL.
 
 Slice
 -----
