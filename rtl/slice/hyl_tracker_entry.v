@@ -143,6 +143,7 @@ module hyl_tracker_entry #(
   localparam [2:0] ST_READY = 3'd2;
   localparam [2:0] ST_PARKED = 3'd3;
   localparam [2:0] ST_ACTIVE = 3'd4;
+  localparam [2:0] ST_HELD = 3'd5;
 
   localparam [1:0] PH_SNOOP = 2'd0;
   localparam [1:0] PH_MISS = 2'd1;
@@ -383,6 +384,9 @@ module hyl_tracker_entry #(
     if (wake && (state_reg == ST_PARKED)) begin
       state_next = ST_READY;
     end
+    if (wake && (state_reg == ST_HELD)) begin
+      state_next = ST_ACTIVE;
+    end
 
     // Pass result
     if (w_take) begin
@@ -392,7 +396,11 @@ module hyl_tracker_entry #(
       end
       case (w_act)
         `HYL_ACT_PARK: begin
-          state_next  = w_retry ? ST_READY : ST_PARKED;
+          // A completion pass held for a writeback buffer entry or a snoop
+          // queue place comes back as the same pass. As a request pass it
+          // would decide again from a filter state that the hold left unwritten.
+          state_next  = ((state_reg == ST_ACTIVE) && (w_reason != `HYL_WAIT_SET)) ? ST_HELD :
+              w_retry ? ST_READY : ST_PARKED;
           member_next = 1'b1;
           reason_next = w_reason;
           if (!member_reg || (reason_reg != w_reason)) begin
@@ -741,8 +749,8 @@ module hyl_tracker_entry #(
   assign wb_send_req = (state_reg == ST_ACTIVE) && send_phase && vict_send;
   assign wb_cancel_req = (state_reg == ST_ACTIVE) && send_phase && vict_cancel;
   assign wb_reserved = wb_res_reg;
-  assign wb_direct_want = (state_reg == ST_PARKED) && member_reg && (reason_reg == `HYL_WAIT_WB) &&
-      (pos_reg == {`HYL_POS_W{1'b0}});
+  assign wb_direct_want = ((state_reg == ST_PARKED) || (state_reg == ST_HELD)) && member_reg &&
+      (reason_reg == `HYL_WAIT_WB) && (pos_reg == {`HYL_POS_W{1'b0}});
   assign ack_block = commit_pend_reg || fix_pend_reg || inflight_reg;
   assign snp_data = snp_data_reg;
   assign snp_dirty = snp_dirty_reg;
