@@ -14,7 +14,7 @@ tasks_of = $(or $(shell $(SBY) --dumptasks $(1) 2>/dev/null),$(error no tasks fo
 ALL_TASKS := $(foreach file,$(SBY_FILES),$(addprefix $(basename $(file))@,$(call tasks_of,$(file))))
 
 # Mutant rows proved equivalent to the RTL, one task each
-EQUIV_ROWS := M021 M027 M035 M038
+EQUIV_ROWS := M021 M027 M035 M038 M048
 EQUIV_TASKS := $(addprefix equiv@,$(EQUIV_ROWS))
 ALL_TASKS += $(EQUIV_TASKS)
 
