@@ -1,7 +1,8 @@
 # Inclusive build: the whole slice at its default sizes. The other units and
 # the SRAM macros are cut out, so their outputs become inputs shared by the two
 # copies and their inputs are compared like outputs. Nets that drive nothing are
-# purged before the match. SYNTHESIS leaves out the SRAM wrappers' test hook.
+# purged, or a mutated net that only reaches a tie-off would be compared by name.
+# SYNTHESIS leaves out the SRAM wrappers' test hook.
 read_verilog -lib gold/dv/sram_models/*.v
 design -save macros
 read_slang --top hyl_slice -G INCLUSIVE=1 -D SYNTHESIS --blackboxed-module hyl_tracker --blackboxed-module hyl_repl --blackboxed-module hyl_data_array --blackboxed-module hyl_data_buffer --blackboxed-module hyl_mem_handler --blackboxed-module hyl_maint_walker -y gold/rtl/slice -y gold/rtl/common -y gold/rtl/mem +incdir+gold/rtl/include gold/rtl/slice/hyl_slice.v
@@ -32,7 +33,8 @@ equiv_simple
 equiv_induct
 equiv_status -assert
 
-# Non-inclusive build: the engine alone, on every output
+# The slice above leaves out the non-inclusive branch, so the engine is
+# compared on its own in that build
 design -reset
 read_slang --top hyl_coh_engine -G INCLUSIVE=0 -y gold/rtl/slice +incdir+gold/rtl/include gold/rtl/slice/hyl_coh_engine.v
 prep -top hyl_coh_engine
