@@ -280,43 +280,43 @@ all, make's own start included, under the same load. It is meant for CI,
 and the whole set for runs outside it. The cover tasks show reachability
 within the depth given.
 
-==================  ============  =============================  ===============  ================  =======  ======  =====
-Unit                Task          Properties                     Engine           Kind              Result   Time    Quick
-==================  ============  =============================  ===============  ================  =======  ======  =====
-hyl_fifo            depth1        order, no loss, count          abc pdr          unbounded         pass     1.5 s   yes
-hyl_fifo            depth2        order, no loss, count          abc pdr          unbounded         pass     1.7 s   yes
-hyl_fifo            depth3        order, no loss, count          abc pdr          unbounded         pass     2.6 s   yes
-hyl_fifo            depth4        order, no loss, count          abc pdr          unbounded         pass     3.7 s   yes
-hyl_fifo            depth8        order, no loss, count          abc pdr          unbounded         pass     20.0 s  yes
-hyl_rr_arb          n4            grants, bounded wait           abc pdr          unbounded         pass     1.3 s   yes
-hyl_rr_arb          n9            grants, bounded wait           abc pdr          unbounded         pass     2.1 s   yes
-hyl_rr_arb          n16           grants, bounded wait           abc pdr          unbounded         pass     8.0 s   yes
-hyl_rr_arb          n9_cover      longest wait reached           smtbmc yices     cover, depth 12   pass     1.9 s   yes
-hyl_fabric_ingress  depth2        credits, no drop, order        abc pdr          unbounded         pass     1.8 s   yes
-hyl_fabric_ingress  depth4        credits, no drop, order        abc pdr          unbounded         pass     5.1 s   yes
-hyl_fabric_ingress  depth4_cover  full queue drained in order    smtbmc yices     cover, depth 16   pass     1.5 s   yes
+==================  ============  =============================  ===============  ================  =======  =======  =====
+Unit                Task          Properties                     Engine           Kind              Result   Time     Quick
+==================  ============  =============================  ===============  ================  =======  =======  =====
+hyl_fifo            depth1        order, no loss, count          abc pdr          unbounded         pass     1.5 s    yes
+hyl_fifo            depth2        order, no loss, count          abc pdr          unbounded         pass     1.7 s    yes
+hyl_fifo            depth3        order, no loss, count          abc pdr          unbounded         pass     2.6 s    yes
+hyl_fifo            depth4        order, no loss, count          abc pdr          unbounded         pass     3.7 s    yes
+hyl_fifo            depth8        order, no loss, count          abc pdr          unbounded         pass     20.0 s   yes
+hyl_rr_arb          n4            grants, bounded wait           abc pdr          unbounded         pass     1.3 s    yes
+hyl_rr_arb          n9            grants, bounded wait           abc pdr          unbounded         pass     2.1 s    yes
+hyl_rr_arb          n16           grants, bounded wait           abc pdr          unbounded         pass     8.0 s    yes
+hyl_rr_arb          n9_cover      longest wait reached           smtbmc yices     cover, depth 12   pass     1.9 s    yes
+hyl_fabric_ingress  depth2        credits, no drop, order        abc pdr          unbounded         pass     1.8 s    yes
+hyl_fabric_ingress  depth4        credits, no drop, order        abc pdr          unbounded         pass     5.1 s    yes
+hyl_fabric_ingress  depth4_cover  full queue drained in order    smtbmc yices     cover, depth 16   pass     1.5 s    yes
 hyl_fabric          req           order, credits, no blocking    smtbmc bitwuzla  unbounded, k = 1  pass     155.5 s
 hyl_fabric          ursp          order, credits, no blocking    smtbmc bitwuzla  unbounded, k = 1  pass     169.1 s
-hyl_fabric          srsp          order, credits, no blocking    smtbmc bitwuzla  unbounded, k = 1  pass     54.3 s  yes
+hyl_fabric          srsp          order, credits, no blocking    smtbmc bitwuzla  unbounded, k = 1  pass     54.3 s   yes
 hyl_fabric          udat          order, credits, no blocking    smtbmc bitwuzla  unbounded, k = 1  pass     150.1 s
 hyl_fabric          req_cover     tracked flit behind another    smtbmc bitwuzla  cover, depth 12   pass     38.4 s
 hyl_fabric_match    safety        credits, one slice, beats      smtbmc bitwuzla  unbounded, k = 1  pass     67.4 s
-hyl_fabric_match    progress      go within 19 cycles            smtbmc bitwuzla  unbounded, k = 3  pass     15.1 s  yes
+hyl_fabric_match    progress      go within 19 cycles            smtbmc bitwuzla  unbounded, k = 3  pass     15.1 s   yes
 hyl_fabric_match    reach         back-to-back lines, long wait  smtbmc yices     cover, depth 20   pass     25.1 s
 hyl_mem_handler     safety        ordering, limits, fence        smtbmc bitwuzla  unbounded, k = 1  pass     33.1 s
 hyl_mem_handler     reach         write behind write, 4 reads,   smtbmc yices     cover, depth 24   pass     7.4 s
                                   fence waited
-hyl_io_order        e4            head is oldest of its ID       smtbmc bitwuzla  unbounded, k = 1  pass     3.9 s   yes
-hyl_io_order        e8            head is oldest of its ID       smtbmc bitwuzla  unbounded, k = 1  pass     28.8 s  yes
-hyl_io_order        e4_cover      three deep on one ID           smtbmc yices     cover, depth 12   pass     1.6 s   yes
-hyl_io_bursts       b4            B once, after done, per-ID     smtbmc bitwuzla  unbounded, k = 1  pass     4.4 s   yes
-hyl_io_bursts       b4_cover      second B of one ID             smtbmc yices     cover, depth 16   pass     2.7 s   yes
+hyl_io_order        e4            head is oldest of its ID       smtbmc bitwuzla  unbounded, k = 1  pass     3.9 s    yes
+hyl_io_order        e8            head is oldest of its ID       smtbmc bitwuzla  unbounded, k = 1  pass     28.8 s   yes
+hyl_io_order        e4_cover      three deep on one ID           smtbmc yices     cover, depth 12   pass     1.6 s    yes
+hyl_io_bursts       b4            B once, after done, per-ID     smtbmc bitwuzla  unbounded, k = 1  pass     4.4 s    yes
+hyl_io_bursts       b4_cover      second B of one ID             smtbmc yices     cover, depth 16   pass     2.7 s    yes
 hyl_io_read         order         R order, RID, RLAST            smtbmc bitwuzla  unbounded, k = 1  pass     115.8 s
-hyl_io_read         order_cover   second burst out               smtbmc yices     cover, depth 12   pass     6.4 s   yes
-hyl_snoop_filter    set3          victim never locked            smtbmc bitwuzla  unbounded, k = 1  pass     6.0 s   yes
-hyl_snoop_filter    set4          victim never locked            smtbmc bitwuzla  unbounded, k = 1  pass     7.6 s   yes
-hyl_snoop_filter    set3_cover    last unlocked way chosen       smtbmc yices     cover, depth 24   pass     5.0 s   yes
-==================  ============  =============================  ===============  ================  =======  ======  =====
+hyl_io_read         order_cover   second burst out               smtbmc yices     cover, depth 12   pass     6.4 s    yes
+hyl_snoop_filter    set3          victim never locked            smtbmc bitwuzla  unbounded, k = 1  pass     6.0 s    yes
+hyl_snoop_filter    set4          victim never locked            smtbmc bitwuzla  unbounded, k = 1  pass     7.6 s    yes
+hyl_snoop_filter    set3_cover    last unlocked way chosen       smtbmc yices     cover, depth 24   pass     5.0 s    yes
+==================  ============  =============================  ===============  ================  =======  =======  =====
 
 Read-data progress
 ------------------
