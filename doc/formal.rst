@@ -273,12 +273,14 @@ since the read check moved behind the stage, so it was replaced by
 reads in place of 28, because 28 reads need at least 56 steps, and the
 limit of 4 is reached at step 8.
 
-``make -C formal quick`` runs the 23 tasks marked in the last column: every
-unit at its smaller sizes, the snoop-response class of the fabric, the
-read-data bound and the cheap covers. With one job it took 2 min 37 s in
-all, make's own start included, under the same load. It is meant for CI,
-and the whole set for runs outside it. The cover tasks show reachability
-within the depth given.
+``make -C formal quick`` runs 28 tasks. They are the 25 marked in the last
+column (every unit at its smaller sizes, the snoop-response class of the
+fabric, the read-data bound, both memory handler tasks and the cheap covers)
+and three of the mutant proofs (M021, M027 and M038). After the coherence
+engine's proof was added, one run with the default two jobs passed all 28 in
+2 min 51 s, make's own start included, while other work kept the load
+average near 41 on eight cores. It is meant for CI, and the whole set for
+runs outside it. The cover tasks show reachability within the depth given.
 
 ==================  ============  =============================  ===============  ================  =======  =======  =====
 Unit                Task          Properties                     Engine           Kind              Result   Time     Quick
@@ -303,8 +305,8 @@ hyl_fabric          req_cover     tracked flit behind another    smtbmc bitwuzla
 hyl_fabric_match    safety        credits, one slice, beats      smtbmc bitwuzla  unbounded, k = 1  pass     67.4 s
 hyl_fabric_match    progress      go within 19 cycles            smtbmc bitwuzla  unbounded, k = 3  pass     15.1 s   yes
 hyl_fabric_match    reach         back-to-back lines, long wait  smtbmc yices     cover, depth 20   pass     25.1 s
-hyl_mem_handler     safety        ordering, limits, fence        smtbmc bitwuzla  unbounded, k = 1  pass     33.1 s
-hyl_mem_handler     reach         write behind write, 4 reads,   smtbmc yices     cover, depth 24   pass     7.4 s
+hyl_mem_handler     safety        ordering, limits, fence        smtbmc bitwuzla  unbounded, k = 1  pass     33.1 s   yes
+hyl_mem_handler     reach         write behind write, 4 reads,   smtbmc yices     cover, depth 24   pass     7.4 s    yes
                                   fence waited
 hyl_io_order        e4            head is oldest of its ID       smtbmc bitwuzla  unbounded, k = 1  pass     3.9 s    yes
 hyl_io_order        e8            head is oldest of its ID       smtbmc bitwuzla  unbounded, k = 1  pass     28.8 s   yes
@@ -375,22 +377,26 @@ method comes from the file in ``formal/equiv/`` named after the row's module
 text is not found exactly once, or that leaves its file as it was, fails,
 and so does a proof that is not decided within 600 s. Each row is a task
 named after it. ``make -C formal`` and ``make -C formal equiv`` run all
-four, ``make -C formal quick`` the three that take seconds, and
+five, ``make -C formal quick`` the three that take seconds, and
 ``make -C formal equiv@M027`` one alone.
 
-====  =================  =====================================  ==================  ======  ======  =====
-Row   Module             Built as                               Method              Result  Time    Quick
-====  =================  =====================================  ==================  ======  ======  =====
-M021  hyl_fabric_up      WIDTH 53                               eqy, sat            pass    9.1 s   yes
-M038  hyl_maint_walker   non-inclusive                          eqy, sat            pass    7.4 s   yes
+====  =================  =====================================  ==================  ======  =======  =====
+Row   Module             Built as                               Method              Result  Time     Quick
+====  =================  =====================================  ==================  ======  =======  =====
+M021  hyl_fabric_up      WIDTH 53                               eqy, sat            pass    6.2 s    yes
+M038  hyl_maint_walker   non-inclusive                          eqy, sat            pass    6.4 s    yes
 M035  hyl_tag_pipe       non-inclusive, full size, without the  yosys equiv passes  pass    93.8 s
                          filter pipeline
-M027  hyl_tracker_entry  request entry and writeback slot       miter, abc pdr      pass    9.2 s   yes
-====  =================  =====================================  ==================  ======  ======  =====
+M027  hyl_tracker_entry  request entry and writeback slot       miter, abc pdr      pass    11.1 s   yes
+M048  hyl_coh_engine     inclusive slice without the other      yosys equiv passes  pass    139.1 s
+                         units, and the non-inclusive engine
+====  =================  =====================================  ==================  ======  =======  =====
 
-The times come from one run of the four tasks, two at a time, with Yosys
-0.69, SBY 0.68 and eqy 3bee46b, while other work kept the load average near
-50 on eight cores.
+The times of M021, M038, M027 and M048 come from one run of those four
+tasks, two at a time, with Yosys 0.69, SBY 0.68 and eqy 3bee46b, while other
+work kept the load average near 41 on eight cores. The time of M035 comes
+from an earlier run of the first four rows, two at a time, with the load
+average near 50.
 
 M021, M038 and M035 write a zero constant as a plain ``0`` (``source = 0;``
 in place of ``source = {`HYL_AGENT_W{1'b0}};``), which has the same value at
@@ -428,11 +434,35 @@ allocation does not write ``vict_data_reg``. The register is read only while
 result that sets ``vict_reg`` also writes ``vict_data_reg`` from its inputs
 alone. Its reset value is therefore never seen.
 
+M048 ties the inclusive engine's filter state write (``a_sf_state_write``)
+to 1 in place of 0. In the inclusive build that net leaves the engine, runs
+through ``hyl_slice`` to the tag pipeline's input of the same name, and ends
+there in a tie-off, because the inclusive tag pipeline builds no snoop filter.
+The engine alone differs on that output, so we compare the whole inclusive
+slice (SLICE_ID 0, SET_W 10) instead. The tracker, replacement, data array,
+data buffer, memory handler, maintenance walker and SRAM macros are cut out
+as in the M035 proof, so what is compared is the tag pipeline with its
+arbiter, the engine with its snoop queue and the slice's own logic, registers
+included. Nets that drive nothing are removed before the match. Without
+that step ``equiv_make`` would pair the mutated net itself, which differs by
+design, since it keeps its name in both copies. The passes then prove all
+8,158 ``$equiv`` cells. The same script goes on to compare the non-inclusive
+engine alone on every output and register (507 cells). The slice proof does
+not build that branch of the file, and a row there would otherwise pass
+unseen.
+
 To check that each method can fail, we applied faults that do change the
 design, from a scratch table and not as tasks. ``source = 1;`` in
 ``hyl_fabric_up`` failed under eqy, a reset value of 1 for ``vict_reg``
 failed under pdr with the outputs apart at step 2, and
 ``line_of[bit_index] = 1'b0;`` on the set bits failed under the equiv passes.
+Against the coherence engine's script, ``a_tag_valid = 1'b1;`` in place of
+``d_valid_bit`` in the inclusive table failed the slice on ``a_tag_valid``,
+and a reset value of 1 for the snoop queue's ``held_reg`` failed it on that
+register. ``a_lock = 1'b0;`` in place of ``f_lock`` in the non-inclusive
+branch passed the slice and failed the engine on ``a_lock``. Setting
+``a_sf_write`` to 1 in the inclusive branch, another output that the
+inclusive tag pipeline only ties off, passed like M048.
 
 ``dv/mutants/draw.py`` no longer offers an operator whose new text has the
 value of the old one. That is a line that is unchanged apart from spacing,
