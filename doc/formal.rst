@@ -214,7 +214,7 @@ and have no meaning in simulation.
      - ``a_r_*``
      - ``hyl_io_read_fv_chk.a_r_in_order`` (burst and ID), ``a_r_last``
    * - hyl_io_read
-     - At most 18 bursts between AR and their last R beat
+     - At most 16 bursts between AR and their last R beat
      - ``a_bursts_in_flight``
      - ``hyl_io_read_fv_chk.a_bursts_in_flight``
    * - hyl_snoop_filter
