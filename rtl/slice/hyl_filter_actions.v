@@ -171,12 +171,15 @@ module hyl_filter_actions (
   // The filter entry holds our line, or is a way that this entry owns
   wire owned = d_sf_state != SF_NONE;
 
-  // A miss overlaps its memory read with the filter victim's SnpInv when the
-  // victim is the only line it may have to write back. That holds when the
-  // fill replaces the victim's own LLC copy, or when the victim is outside
-  // the LLC and the way to fill is not dirty.
+  // A miss overlaps its memory read with the filter victim's SnpInv unless
+  // the victim is outside the LLC, held exclusive, and the way to fill is
+  // dirty, because both lines would then go to memory at once. The victim
+  // takes a home pass of its own when it is held exclusive in another LLC way
+  // (its dirty data goes into that way) or when the fill way is dirty (the
+  // fill way's line goes out afterwards through the same buffer entry).
   wire fill_way_dirty = d_vict_valid && d_vict_dirty;
-  wire overlap = !d_hit && (d_sf_vict_at_fill || (!d_sf_vict_in_llc && !fill_way_dirty));
+  wire vict_home = !d_sf_vict_at_fill && ((d_sf_vict_in_llc && d_sf_vict_excl) || fill_way_dirty);
+  wire overlap = !d_hit && (d_sf_vict_in_llc || !d_sf_vict_excl || !fill_way_dirty);
 
   // Presence after the transaction
   reg [2:0] pmode;
@@ -290,7 +293,21 @@ module hyl_filter_actions (
       end
 
       `HYL_PASS_SNPDONE: begin
-        if (d_sf_state == SF_EVICT) begin
+        if ((d_sf_state == SF_EVICT) && d_comp_mode) begin
+          // Home pass of a victim that has answered while the memory read is
+          // out. Dirty data moves from the writeback buffer slot into the
+          // victim's own LLC way, which stays locked and which no fill
+          // replaces, and the filter way becomes the entry's own.
+          a_act            = `HYL_ACT_DONE;
+          a_sf_write       = 1'b1;
+          a_sf_clear       = 1'b1;
+          a_llc_write      = d_snp_data && d_snp_dirty;
+          a_tag_write      = d_snp_data && d_snp_dirty;
+          a_tag_valid      = 1'b1;
+          a_tag_dirty      = 1'b1;
+          a_way_sel        = WAY_HELD;
+          a_sf_state_write = 1'b1;
+        end else if (d_sf_state == SF_EVICT) begin
           // The victim's holders have answered. Dirty data means an exclusive
           // victim whose line sits in the LLC way this pass selected.
           a_sf_state_write = 1'b1;
@@ -501,6 +518,16 @@ module hyl_filter_actions (
 
       `HYL_PASS_VICT: begin
         a_act = `HYL_ACT_DONE;
+        if (d_comp_mode) begin
+          // Dirty fill way after a home pass. The column is read again beside
+          // the data, so the victim stage puts this line, not the filter
+          // victim's, on the writeback buffer entry.
+          a_act        = `HYL_ACT_MISS;
+          a_lock       = 1'b1;
+          a_way_sel    = WAY_HELD;
+          a_vict       = 1'b1;
+          a_vict_dirty = 1'b1;
+        end
       end
 
       `HYL_PASS_EVICT: begin
@@ -672,9 +699,10 @@ module hyl_filter_actions (
           a_sf_state_write = 1'b1;
           a_way_sel        = d_hit ? WAY_PASS : WAY_VICTIM;
           if (overlap) begin
-            // The victim's line sits in the way this miss fills, or outside the
-            // LLC, so its dirty data goes to memory like an LLC victim's, beside
-            // the memory read
+            // Dirty data of a victim in the fill way or outside the LLC goes to
+            // memory like an LLC victim's. A victim with a home pass keeps its
+            // LLC way locked in SF_EVICT, and comp_mode tells the entry to
+            // keep the writeback buffer entry for that pass.
             a_act        = `HYL_ACT_MISS;
             a_mem_read   = 1'b1;
             a_repl_valid = 1'b1;
@@ -682,7 +710,8 @@ module hyl_filter_actions (
             a_vict       = 1'b1;
             a_vict_dirty = d_vict_valid && d_vict_dirty;
             a_need_wb    = d_sf_vict_excl || (d_vict_valid && d_vict_dirty);
-            a_sf_state   = SF_OWN;
+            a_comp       = vict_home;
+            a_sf_state   = vict_home ? SF_EVICT : SF_OWN;
           end else if (d_sf_vict_excl && !d_sf_vict_in_llc) begin
             // Dirty data of a victim outside the LLC goes to memory
             a_act      = `HYL_ACT_MISS;

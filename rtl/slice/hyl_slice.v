@@ -156,6 +156,8 @@ module hyl_slice #(
   wire w_maint;
   wire w_hold;
   wire w_parked;
+  wire w_home_write;
+  wire [`HYL_SLOT_W-1:0] w_home_slot;
 
   wire v_valid;
   wire [`HYL_ID_W-1:0] v_id;
@@ -498,6 +500,8 @@ module hyl_slice #(
       .w_mem_read        (w_mem_read),
       .w_hold            (w_hold),
       .w_parked          (w_parked),
+      .w_home_write      (w_home_write),
+      .w_home_slot       (w_home_slot),
       .v_valid           (v_valid),
       .v_id              (v_id),
       .v_snp_count       (v_snp_count),
@@ -865,6 +869,9 @@ module hyl_slice #(
       .rrpv_out    (repl_rrpv_out)
   );
 
+  // A filter victim that goes home is written from its writeback buffer slot
+  wire [`HYL_SLOT_W-1:0] da_wr_source = w_home_write ? w_home_slot : da_wr_slot;
+
   hyl_data_array #(
       .SET_W(SET_W)
   ) u_data_array (
@@ -879,7 +886,7 @@ module hyl_slice #(
       .wr_bank          (da_wr_bank),
       .wr_set           (da_wr_set),
       .wr_way           (da_wr_way),
-      .wr_slot          (da_wr_slot),
+      .wr_slot          (da_wr_source),
       .buf_wr_valid     (da_buf_wr_valid),
       .buf_wr_beat      (da_buf_wr_beat),
       .buf_wr_slot      (da_buf_wr_slot),

@@ -133,6 +133,8 @@ module hyl_tracker #(
     input  wire                   w_mem_read,
     output wire                   w_hold,
     output wire                   w_parked,
+    output wire                   w_home_write,
+    output wire [`HYL_SLOT_W-1:0] w_home_slot,
 
     input wire                   v_valid,
     input wire [  `HYL_ID_W-1:0] v_id,
@@ -512,6 +514,12 @@ module hyl_tracker #(
   // queue drains as fast as entries come free. A pass that ends up not
   // needing the entry it holds gives it back at once.
   wire w_held = e_wb_reserved[w_id] && !e_victim_phase[w_id];
+
+  // A filter victim that goes home is written into its LLC way from its
+  // writeback buffer entry. Its pass is the only one an entry makes in a miss
+  // with comp_mode set.
+  assign w_home_write = w_valid && !w_id[`HYL_ID_W-1] && e_comp_mode[w_id] && e_victim_phase[w_id];
+  assign w_home_slot  = `HYL_SLOT_WB_OUT + {3'b000, e_wb_index[w_id]};
   wire w_snpq_head = w_member && (w_old_reason == `HYL_WAIT_SNPQ) && e_queue_head[w_id];
   wire wb_ok = w_held || ((pool_count_reg != 2'd0) && !wb_waiters);
   wire snpq_ok = snpq_avail && (!snpq_waiters || w_snpq_head);

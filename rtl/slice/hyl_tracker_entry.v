@@ -222,9 +222,15 @@ module hyl_tracker_entry #(
   wire data_in = !snp_data_reg || (beats_reg == 2'b11);
   wire victim_settled = vict_reg && !vict_wait_reg && (snp_count_reg == 4'd0) && data_in;
   wire snoop_dirty_data = snp_dirty_reg && snp_data_reg;
-  wire vict_send = victim_settled && wb_res_reg && (snoop_dirty_data || vict_data_reg);
-  wire vict_read_needed = victim_settled && vict_dirty_reg && !snoop_dirty_data && !vict_read_reg;
-  wire vict_quiet = victim_settled && !vict_send && !vict_read_needed && !vict_read_reg;
+
+  // A filter victim with a home pass (comp_mode in a miss) has its dirty
+  // snoop data written into its own LLC way first. The writeback buffer entry
+  // then takes a dirty fill way, read by a VICT pass, or is cancelled.
+  wire victim_home = comp_mode_reg && (state_reg == ST_ACTIVE) && (phase_reg == PH_MISS);
+  wire victim_out = victim_settled && !victim_home;
+  wire vict_send = victim_out && wb_res_reg && (snoop_dirty_data || vict_data_reg);
+  wire vict_read_needed = victim_out && vict_dirty_reg && !snoop_dirty_data && !vict_read_reg;
+  wire vict_quiet = victim_out && !vict_send && !vict_read_needed && !vict_read_reg;
   wire vict_cancel = vict_quiet && wb_res_reg;
 
   // Maintenance: the last pass waits for the victim data and goes before the
@@ -302,6 +308,11 @@ module hyl_tracker_entry #(
               want_comb = maint_last_ready;
               kind_comb = `HYL_PASS_FILL;
               duse_comb = (maint_clean && vict_reg && snoop_dirty_data) ? `HYL_DUSE_WRITE :
+                  `HYL_DUSE_NONE;
+            end else if (victim_home) begin
+              want_comb = victim_settled;
+              kind_comb = vict_read_reg ? `HYL_PASS_VICT : `HYL_PASS_SNPDONE;
+              duse_comb = vict_read_reg ? `HYL_DUSE_READ : snoop_dirty_data ? `HYL_DUSE_WRITE :
                   `HYL_DUSE_NONE;
             end else begin
               want_comb = !mem_wait_reg && !vict_reg;
@@ -436,15 +447,20 @@ module hyl_tracker_entry #(
           vict_next       = w_vict;
           vict_wait_next  = w_vict_snoop;
           vict_dirty_next = w_vict_dirty;
-          vict_read_next  = 1'b0;
+          vict_read_next  = victim_home;
           vict_data_next  = 1'b0;
           wb_res_next     = w_wb_take || wb_res_reg;
-          mem_wait_next   = w_mem_read;
-          mem_err_next    = 1'b0;
-          comp_mode_next  = 1'b0;
+          mem_wait_next   = w_mem_read || (victim_home && mem_wait_reg);
+          mem_err_next    = victim_home && mem_err_reg;
+          comp_mode_next  = w_comp;
         end
         `HYL_ACT_DONE: begin
-          if (phase_reg == PH_MISS) begin
+          if (victim_home) begin
+            comp_mode_next = vict_dirty_reg;
+            vict_read_next = vict_dirty_reg;
+            snp_data_next  = 1'b0;
+            snp_dirty_next = 1'b0;
+          end else if (phase_reg == PH_MISS) begin
             vict_read_next = 1'b1;
           end else begin
             fix_pend_next = 1'b0;
