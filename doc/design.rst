@@ -322,40 +322,76 @@ other entries hold in a set form the filter's lock mask. Only core
 WriteBacks and demand misses allocate LLC ways.
 
 A miss with a filter victim sends its memory read in the pass that starts
-the back-invalidation whenever the victim is the only line that the entry
-may have to write back. That is the case when the victim's line sits in the
-LLC way that the miss fills, and when the victim is outside the LLC and the
-fill way is not dirty. The entry then waits in ``MISS`` for the memory data
-and the SnpInv responses together, as an LLC victim's miss does. The victim's
-dirty data goes into the reserved writeback buffer entry, a ``VICT`` pass
-reads the victim's LLC copy instead when only that copy is dirty, and the
-``FILL`` pass writes the new line, gives the victim's filter way to the
-requester and grants. After a memory read error the same pass writes the
-fill way invalid and leaves the filter way empty. A count taken with a
-temporary monitor in the dirty stream test put about four filter victims in
-five on this path.
+the back-invalidation, apart from one case described below. The entry then
+waits in ``MISS`` for the memory data and the SnpInv responses together, as
+an LLC victim's miss does. In this phase the victim's snoop data lands in the
+writeback buffer entry that the pass reserved, never in the entry's own
+slot. That matters because a core write into the slot after the memory data
+would hide the memory data from the fill (see the fill flag under
+`Data array and data buffer`_). Where the victim's dirty data ends up
+depends on where its line sits.
 
-Two cases still settle the victim first and send the memory read one snoop
-round trip later. In the first, the victim sits in another LLC way and is
-held exclusive, so its dirty data must go into that way. The data would have
-to land in the entry's buffer slot, where a core write that follows the
-memory data hides the memory data from the fill. In the second, the fill way
-is dirty and needs the entry's one writeback buffer entry and the victim
-stage's one read-back for its own line. The pass then holds the fill way and
-sends SnpInv. The victim's dirty data goes into the victim's LLC way from the
-entry's slot, or to memory through the writeback buffer when the line is
-outside the LLC, and the entry decides again. The victim's LLC way is locked
-against other fills from the first pass on, so dirty data written there is
-never overwritten by another entry's fill, and a fill that picks the
-victim's way itself always takes the overlapped path with the data going to
-memory. No entry ever holds two LLC ways.
+================================  =============================================
+Filter victim                     Path while the memory read is out
+================================  =============================================
+In the fill way, or outside the   To memory. Dirty snoop data is sent from the
+LLC with a clean fill way         buffer entry, and a ``VICT`` pass reads the
+                                  victim's LLC copy when only that copy is dirty
+Held exclusive in another LLC     Home pass. Dirty snoop data goes into the
+way, or any victim beside a       victim's own LLC way, and the buffer entry
+dirty fill way                    then carries the fill way's line, if dirty
+Outside the LLC, held exclusive,  None, the victim settles first (below)
+beside a dirty fill way
+================================  =============================================
+
+On both overlapped paths the ``FILL`` pass comes last. It writes the new
+line, gives the victim's filter way to the requester and grants. After a
+memory read error it writes the fill way invalid instead and leaves the
+filter way empty. The victim is settled before that pass on either path, so
+a read error never touches the victim's data.
+
+A victim with a home pass keeps the filter state ``SF_EVICT`` through the
+miss, which locks its LLC way against every other pass, and the pass that
+starts the miss sets the entry's ``comp_mode`` flag. Once the victim has
+answered, the entry asks for a ``SNPDONE`` pass while still in ``MISS``. This
+home pass works on the victim's LLC way. It writes dirty snoop data from the
+buffer slot into that way, marked dirty, clears the filter entry and sets the
+state to ``SF_OWN``. Without dirty data it writes no data. The entry then
+cancels the buffer entry, unless the fill way is dirty. In that case a
+``VICT`` pass reads the fill way into the same buffer entry and reads its
+tag column again, so the victim stage records the fill way's line as the
+entry's address in place of the filter victim's. The buffer entry is sent,
+and the ``FILL`` pass follows.
+
+For example, say miss R fills way 3, and its filter victim V is held M by
+core 1 with a clean copy in way 9. R's read leaves at once, V's data comes
+back into R's buffer entry, and the home pass writes it into way 9 while the
+memory data waits in R's slot. A re-read of V then hits the LLC, and memory
+sees no write of V.
+
+The rule behind this is that a victim's dirty data goes into its LLC way
+only when no pass replaces that way, the requester's own fill included.
+The home pass is the only place where it happens, and it never runs for a
+victim in the fill way, whose data goes to memory instead. No entry ever
+holds two LLC ways, and the home pass adds no flop, because ``comp_mode`` has
+no other use in ``MISS``. The tracker switches the data array's write slot
+to the buffer entry for the home pass (``w_home_write`` and
+``w_home_slot``).
+
+A victim outside the LLC that is held exclusive, beside a dirty fill way,
+still settles first, because both lines would have to go to memory and the
+entry has one buffer entry. The pass holds the fill way and sends SnpInv,
+the victim's dirty data goes to memory, and the entry decides again, so the
+memory read leaves one snoop round trip later. A request that hits the LLC
+but misses the filter also settles its victim first, since it reads no
+memory.
 
 A ReadShared that misses the LLC fills the line before it snoops the owner,
 so that a snoop answered without data finds the line in the LLC. When the
 owner answers with dirty data, that data must still go to memory, because
 the LLC did not hold the line when the request was decided. The ``FILL``
 pass that sends the SnpShared marks this in the entry's ``comp_mode`` flag,
-which a ReadShared does not otherwise use. The ``SNPDONE`` pass then writes
+which a ReadShared does not otherwise use in that phase. The ``SNPDONE`` pass then writes
 the data into the way it filled and enters ``MISS`` with a dirty victim and
 a writeback buffer entry, so a ``VICT`` pass reads the line back into the
 buffer entry and sends it. The ``FILL`` pass that follows sees
