@@ -51,7 +51,13 @@ module hyl_tracker_chk #(
     input logic [            `HYL_ENTRY_W-1:0] io_end_entry,
     input logic                                comp_ack_take,
     input logic                                slot_retire,
-    input logic                                io_retire
+    input logic                                io_retire,
+    input logic                                w_home_write,
+    input logic [               `HYL_ID_W-1:0] w_id,
+    input logic [                 NUM_IDS-1:0] e_wb_reserved,
+    input logic [                 NUM_IDS-1:0] e_comp_mode,
+    input logic [                 NUM_IDS-1:0] e_victim_phase,
+    input logic [                 NUM_ALL-1:0] e_send_req
 );
 
   // Line lists
@@ -136,6 +142,16 @@ module hyl_tracker_chk #(
   a_drop_not_taken :
   assert property (@(posedge clk) disable iff (rst) w_wb_drop |-> !pool_take)
   else $error("hyl_tracker: a pass gave back one writeback buffer entry and took another");
+
+  // Home pass of a filter victim
+  a_home_from_reserved :
+  assert property (@(posedge clk) disable iff (rst) w_home_write |-> e_wb_reserved[w_id])
+  else $error("hyl_tracker: home pass of entry %0d without a writeback buffer entry", w_id);
+
+  a_home_not_sent :
+  assert property (@(posedge clk) disable iff (rst)
+      (e_send_req[NUM_ENT-1:0] & e_comp_mode[NUM_ENT-1:0] & e_victim_phase[NUM_ENT-1:0]) == '0)
+  else $error("hyl_tracker: a victim's writeback buffer entry sent before its home pass");
 
   // A slot taken beside a request asks for no pass before its report
 
@@ -245,5 +261,11 @@ bind hyl_tracker hyl_tracker_chk u_hyl_tracker_chk (
     .io_end_entry   (io_end_entry),
     .comp_ack_take  (comp_ack_take),
     .slot_retire    (slot_retire),
-    .io_retire      (io_retire)
+    .io_retire      (io_retire),
+    .w_home_write   (w_home_write),
+    .w_id           (w_id),
+    .e_wb_reserved  (e_wb_reserved),
+    .e_comp_mode    (e_comp_mode),
+    .e_victim_phase (e_victim_phase),
+    .e_send_req     (e_send_req)
 );
