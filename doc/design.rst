@@ -386,6 +386,17 @@ memory read leaves one snoop round trip later. A request that hits the LLC
 but misses the filter also settles its victim first, since it reads no
 memory.
 
+We counted the paths with a temporary monitor at the write stage in the
+dirty stream test (non-inclusive build, seed 1).
+
+==========================  ================  =======
+Path                        Filter victims    Share
+==========================  ================  =======
+To memory                   2,901             84.5%
+Home pass                   284               8.3%
+Settled first               249               7.3%
+==========================  ================  =======
+
 A ReadShared that misses the LLC fills the line before it snoops the owner,
 so that a snoop answered without data finds the line in the LLC. When the
 owner answers with dirty data, that data must still go to memory, because
