@@ -5,9 +5,9 @@
 // that it back-invalidates), fills the LLC if the line is absent, and then
 // snoops and grants, one tracker phase per step, with the entry's filter state
 // telling a pass which step it ends. A miss with a filter victim overlaps its
-// memory read with the SnpInv whenever the victim is the only line it may
-// write back, and otherwise settles the victim first. A maintenance
-// transaction holds the line's LLC way and filter way while its holders answer.
+// memory read with the SnpInv, and the victim's dirty data goes to memory or,
+// in a home pass, into the victim's own LLC way. A maintenance transaction
+// holds the line's LLC way and filter way while its holders answer.
 module hyl_filter_actions (
     // Pass at decide
     input wire [   `HYL_PASS_W-1:0] d_kind,

@@ -869,7 +869,7 @@ module hyl_slice #(
       .rrpv_out    (repl_rrpv_out)
   );
 
-  // A filter victim that goes home is written from its writeback buffer slot
+  // A filter victim's home pass writes from its writeback buffer slot
   wire [`HYL_SLOT_W-1:0] da_wr_source = w_home_write ? w_home_slot : da_wr_slot;
 
   hyl_data_array #(

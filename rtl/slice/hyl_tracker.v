@@ -514,12 +514,6 @@ module hyl_tracker #(
   // queue drains as fast as entries come free. A pass that ends up not
   // needing the entry it holds gives it back at once.
   wire w_held = e_wb_reserved[w_id] && !e_victim_phase[w_id];
-
-  // A filter victim that goes home is written into its LLC way from its
-  // writeback buffer entry. Its pass is the only one an entry makes in a miss
-  // with comp_mode set.
-  assign w_home_write = w_valid && !w_id[`HYL_ID_W-1] && e_comp_mode[w_id] && e_victim_phase[w_id];
-  assign w_home_slot  = `HYL_SLOT_WB_OUT + {3'b000, e_wb_index[w_id]};
   wire w_snpq_head = w_member && (w_old_reason == `HYL_WAIT_SNPQ) && e_queue_head[w_id];
   wire wb_ok = w_held || ((pool_count_reg != 2'd0) && !wb_waiters);
   wire snpq_ok = snpq_avail && (!snpq_waiters || w_snpq_head);
@@ -536,6 +530,12 @@ module hyl_tracker #(
   wire w_wb_drop = w_valid && w_held && !(w_go && w_need_wb);
   assign snpq_take = w_go && w_need_snpq;
   assign w_parked  = w_valid && (w_final_act == `HYL_ACT_PARK);
+
+  // A filter victim's home pass writes the data array from the writeback
+  // buffer entry. It is the only pass of a miss with comp_mode set that
+  // writes the array.
+  assign w_home_write = w_valid && !w_id[`HYL_ID_W-1] && e_comp_mode[w_id] && e_victim_phase[w_id];
+  assign w_home_slot  = `HYL_SLOT_WB_OUT + {3'b000, e_wb_index[w_id]};
 
   // The parked head of the writeback buffer queue takes an entry, except in a
   // cycle in which a pass leaves a queue

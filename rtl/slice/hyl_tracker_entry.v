@@ -437,6 +437,8 @@ module hyl_tracker_entry #(
           holds_next     = w_lock;
         end
         `HYL_ACT_MISS: begin
+          // The VICT pass after a home pass enters MISS again with its data
+          // read launched and the memory read possibly still out
           state_next      = ST_ACTIVE;
           phase_next      = PH_MISS;
           holds_next      = w_lock;
