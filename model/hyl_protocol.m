@@ -828,8 +828,10 @@ ruleset c : Core do
       act.ordered := true;
     endif;
 
+    -- A non-inclusive victim's data waits in the buffer for its home pass
     if up_response_channel[c].has_data then
-      if up_response_channel[c].dirty & (act.op = H_VICTIM | act.op = H_IO_WRITE_FULL |
+      if up_response_channel[c].dirty & ((act.op = H_VICTIM & INCLUSIVE) |
+                                        act.op = H_IO_WRITE_FULL |
                                         act.op = H_IO_WRITE_PARTIAL) then
         PlaceSnoopData(up_response_channel[c].data);
       endif;
@@ -1071,6 +1073,11 @@ ruleset read_error : boolean do
         present[c] := false;
       end;
       TidyPresence();
+      -- Home pass of a non-inclusive victim, while the miss's read may still
+      -- be out, and before the fill
+      if !INCLUSIVE & act.buffer_valid & act.buffer_dirty then
+        PlaceSnoopData(act.buffer_data);
+      endif;
       -- The fill writes the way with the new line, or invalid after a read error
       if INCLUSIVE | act.own_fill then
         if !(read_error & OLD_VICTIM_KEPT_ON_READ_ERROR) then
