@@ -629,8 +629,12 @@ module hyl_filter_actions (
           a_lock       = 1'b1;
           a_repl_valid = 1'b1;
         end else begin
-          a_act      = `HYL_ACT_MISS;
-          a_mem_read = 1'b1;
+          // The filter entry is held as well, or a miss to another line could
+          // take it as a victim and change its presence while the read is out
+          a_act            = `HYL_ACT_MISS;
+          a_mem_read       = 1'b1;
+          a_sf_way_sel     = SFW_HIT;
+          a_sf_state_write = d_sf_hit;
         end
       end else if (is_io_write && any_other) begin
         // The I/O write back-invalidates its own filter entry as if it were
