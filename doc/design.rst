@@ -386,6 +386,12 @@ memory read leaves one snoop round trip later. A request that hits the LLC
 but misses the filter also settles its victim first, since it reads no
 memory.
 
+A filter entry is taken as a victim only when no entry holds it. Besides
+the requests that own a filter way, an IoRead that misses the LLC holds its
+line's entry while the memory read is out. Otherwise a miss to another line
+could start a back-invalidation of that entry and change the presence that
+the IoRead reports in its commit.
+
 We counted the paths with a temporary monitor at the write stage in the
 dirty stream test (non-inclusive build, seed 1).
 
