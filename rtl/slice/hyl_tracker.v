@@ -133,6 +133,8 @@ module hyl_tracker #(
     input  wire                   w_mem_read,
     output wire                   w_hold,
     output wire                   w_parked,
+    output wire                   w_home_write,
+    output wire [`HYL_SLOT_W-1:0] w_home_slot,
 
     input wire                   v_valid,
     input wire [  `HYL_ID_W-1:0] v_id,
@@ -528,6 +530,12 @@ module hyl_tracker #(
   wire w_wb_drop = w_valid && w_held && !(w_go && w_need_wb);
   assign snpq_take = w_go && w_need_snpq;
   assign w_parked  = w_valid && (w_final_act == `HYL_ACT_PARK);
+
+  // A filter victim's home pass writes the data array from the writeback
+  // buffer entry. It is the only pass of a miss with comp_mode set that
+  // writes the array.
+  assign w_home_write = w_valid && !w_id[`HYL_ID_W-1] && e_comp_mode[w_id] && e_victim_phase[w_id];
+  assign w_home_slot  = `HYL_SLOT_WB_OUT + {3'b000, e_wb_index[w_id]};
 
   // The parked head of the writeback buffer queue takes an entry, except in a
   // cycle in which a pass leaves a queue
