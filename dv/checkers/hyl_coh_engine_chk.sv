@@ -82,14 +82,14 @@ module hyl_coh_engine_chk (
       a_sf_reread |-> ((a_act == ACT_MISS) || (a_act == ACT_SNOOP)) && !a_sf_write && !a_tag_write)
   else $error("hyl_coh_engine: filter victim read back by a %0d pass", d_kind);
 
-  // A miss reads memory beside a filter victim's SnpInv only when the victim
-  // is its one line to write back, so the victim's dirty data never needs an
-  // LLC way that a fill replaces
+  // A miss reads memory beside a filter victim's SnpInv unless the victim is
+  // outside the LLC and held exclusive beside a dirty fill way, because both
+  // lines would then need the entry's one writeback buffer entry
   a_overlap_one_victim :
   assert property (@(posedge clk) disable iff (rst)
       a_sf_reread && a_mem_read |-> !d_hit &&
-      (d_sf_vict_at_fill || (!d_sf_vict_in_llc && !(d_vict_valid && d_vict_dirty))))
-  else $error("hyl_coh_engine: memory read beside a filter victim that is not the only victim");
+      (d_sf_vict_in_llc || !d_sf_vict_excl || !(d_vict_valid && d_vict_dirty)))
+  else $error("hyl_coh_engine: memory read beside a filter victim that shares its buffer entry");
 
   a_overlap_reserves_wb :
   assert property (@(posedge clk) disable iff (rst)
