@@ -7,7 +7,7 @@
 // the filter's lock mask, with the victims under back-invalidation apart.
 module hyl_filter_ctl #(
     parameter SET_W = `HYL_SET_W,
-    parameter WAYS  = 12,
+    parameter WAYS  = `HYL_FILTER_WAYS,
     parameter WAY_W = 4
 ) (
     input wire clk,

@@ -9,7 +9,7 @@ module hyl_slice #(
     parameter SLICE_ID = 0,
     parameter INCLUSIVE = 1,
     parameter SET_W = `HYL_SET_W,
-    parameter FILTER_WAYS = 12
+    parameter FILTER_WAYS = `HYL_FILTER_WAYS
 ) (
     input wire clk,
     input wire rst,
@@ -92,7 +92,7 @@ module hyl_slice #(
   // testbench's synthesis
   /* verilator lint_off UNUSEDSIGNAL */
   `HYL_GATE_KEEP wire commit_valid;
-  `HYL_GATE_KEEP wire [5:0] commit_entry;
+  `HYL_GATE_KEEP wire [`HYL_ID_W-1:0] commit_entry;
   `HYL_GATE_KEEP wire [`HYL_LINE_W-1:0] commit_line;
   `HYL_GATE_KEEP wire [`HYL_TXN_W-1:0] commit_txn;
   `HYL_GATE_KEEP wire [`HYL_AGENT_W-1:0] commit_agent;
@@ -101,21 +101,23 @@ module hyl_slice #(
   `HYL_GATE_KEEP wire commit_excl;
   `HYL_GATE_KEEP wire commit_llc_dirty;
   `HYL_GATE_KEEP wire alloc_valid;
-  `HYL_GATE_KEEP wire [5:0] alloc_entry;
+  `HYL_GATE_KEEP wire [`HYL_ID_W-1:0] alloc_entry;
   `HYL_GATE_KEEP wire retire_valid;
-  `HYL_GATE_KEEP wire [5:0] retire_entry;
+  `HYL_GATE_KEEP wire [`HYL_ID_W-1:0] retire_entry;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Tracker and pipeline
-  wire [39:0] req_want;
-  wire [39:0] arb_grant;
-  wire [2*40-1:0] req_class;
-  wire [`HYL_DUSE_W*40-1:0] req_duse;
-  wire [`HYL_PASS_W*40-1:0] req_kind;
-  wire [`HYL_LINE_W*40-1:0] req_line;
-  wire [39:0] req_set_member;
-  wire [31:0] ent_holds;
-  wire [`HYL_WAY_W*32-1:0] ent_way;
+  localparam PASS_SOURCES = `HYL_ENTRIES + `HYL_WB_ENTRIES;
+
+  wire [PASS_SOURCES-1:0] req_want;
+  wire [PASS_SOURCES-1:0] arb_grant;
+  wire [2*PASS_SOURCES-1:0] req_class;
+  wire [`HYL_DUSE_W*PASS_SOURCES-1:0] req_duse;
+  wire [`HYL_PASS_W*PASS_SOURCES-1:0] req_kind;
+  wire [`HYL_LINE_W*PASS_SOURCES-1:0] req_line;
+  wire [PASS_SOURCES-1:0] req_set_member;
+  wire [`HYL_ENTRIES-1:0] ent_holds;
+  wire [`HYL_WAY_W*`HYL_ENTRIES-1:0] ent_way;
 
   wire s1_valid;
   wire [`HYL_ID_W-1:0] s1_id;

@@ -40,10 +40,10 @@ module hyl_victim_writer #(
     output wire                         send_valid
 );
 
-  localparam [1:0] ST_IDLE = 2'd0;
-  localparam [1:0] ST_CLAIMED = 2'd1;
-  localparam [1:0] ST_READING = 2'd2;
-  localparam [1:0] ST_SENDING = 2'd3;
+  localparam [1:0] STATE_IDLE = 2'd0;
+  localparam [1:0] STATE_CLAIMED = 2'd1;
+  localparam [1:0] STATE_READING = 2'd2;
+  localparam [1:0] STATE_SENDING = 2'd3;
 
   reg [1:0] state_reg;
   reg [1:0] state_next;
@@ -56,30 +56,30 @@ module hyl_victim_writer #(
   wire [`HYL_SLOT_W-1:0] buffer_slot = `HYL_SLOT_WB_OUT +
       {{(`HYL_SLOT_W - `HYL_WB_W) {1'b0}}, index_reg};
 
-  assign claim_take = claim_valid && (state_reg == ST_IDLE) && wb_ready;
-  assign send_valid = (state_reg == ST_SENDING) && send_free;
+  assign claim_take = claim_valid && (state_reg == STATE_IDLE) && wb_ready;
+  assign send_valid = (state_reg == STATE_SENDING) && send_free;
 
   always @(*) begin
     state_next = state_reg;
     case (state_reg)
-      ST_IDLE: begin
+      STATE_IDLE: begin
         if (claim_take) begin
-          state_next = ST_CLAIMED;
+          state_next = STATE_CLAIMED;
         end
       end
-      ST_CLAIMED: begin
+      STATE_CLAIMED: begin
         if (read_valid) begin
-          state_next = ST_READING;
+          state_next = STATE_READING;
         end
       end
-      ST_READING: begin
+      STATE_READING: begin
         if (done_valid && (done_slot == buffer_slot)) begin
-          state_next = ST_SENDING;
+          state_next = STATE_SENDING;
         end
       end
       default: begin
         if (send_valid) begin
-          state_next = ST_IDLE;
+          state_next = STATE_IDLE;
         end
       end
     endcase
@@ -87,7 +87,7 @@ module hyl_victim_writer #(
 
   always @(posedge clk) begin
     if (rst) begin
-      state_reg <= ST_IDLE;
+      state_reg <= STATE_IDLE;
     end else begin
       state_reg <= state_next;
     end
@@ -100,13 +100,13 @@ module hyl_victim_writer #(
       way_reg   <= claim_way;
       index_reg <= wb_index;
     end
-    if ((state_reg == ST_CLAIMED) && read_valid) begin
+    if ((state_reg == STATE_CLAIMED) && read_valid) begin
       tag_reg <= read_tag;
     end
   end
 
-  assign claimed = state_reg == ST_CLAIMED;
-  assign busy    = state_reg != ST_IDLE;
+  assign claimed = state_reg == STATE_CLAIMED;
+  assign busy    = state_reg != STATE_IDLE;
   assign slot    = slot_reg;
   assign set     = set_reg;
   assign way     = way_reg;
