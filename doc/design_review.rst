@@ -189,11 +189,11 @@ listed in the models document.
        through the writeback entry reserved before the SnpInv.
      - ``t_backinv_fill_way`` (both builds, with and without a read error),
        ``t_model_filter_victim_replaced_way``, message model
-       (``OLD_VICTIM_DATA_INTO_OWN_FILL_WAY``), ``a_overlap_one_victim``.
-       The read is overlapped only when the victim is in the fill way or
-       outside the LLC with a clean fill way, so ``t_backinv_fill_way``
-       fails in the non-inclusive build on the ordering check (README,
-       known issues).
+       (``OLD_VICTIM_DATA_INTO_OWN_FILL_WAY``), ``a_overlap_one_victim``,
+       ``t_stream_dirty``. A victim held exclusive in another LLC way keeps
+       that way locked and its dirty data waits in the writeback entry for a
+       home pass that writes it there. The read is serial only for a victim
+       outside the LLC, held exclusive, beside a dirty fill way.
    * - 19
      - The registers at unit crossings, one initialization flag per macro
        column, a range cursor and a scan wait counter add about 200 flops to
@@ -214,8 +214,9 @@ listed in the models document.
        takes the next one, with the request ready low in that cycle, and the
        walker starts no visit meanwhile.
      - ``t_maint_flush_saturated`` (watchdog at the specification's bound
-       under traffic), ``t_maint_uniform_hits``, ``tb_tracker``,
-       ``tb_maint_walker``. No test fills all 32 entries at the top level.
+       under traffic), ``t_slice_full_maint`` (walks with all 32 entries of
+       the slice busy), ``t_maint_uniform_hits``, ``tb_tracker``,
+       ``tb_maint_walker``
    * - 21
      - The read-data match crosses into the fabric and back through two
        arbiters in one cycle of the hit path, against the rule that every
@@ -308,3 +309,43 @@ listed in the models document.
      - The hook wires carry ``keep`` under a define of that target alone,
        and the testbench's wait follows its set count.
      - ``make gate-test`` (both builds)
+   * - 32
+     - Non-inclusive build. A snoop-done or fill pass that the write stage
+       held for a writeback buffer entry or a snoop queue place came back as
+       a request pass, although the hold had dropped its filter state write.
+       The entry decided again and sent a second SnpShared to the owner, or
+       ran a request pass in the middle of a filter eviction.
+     - wrong state
+     - A held completion pass comes back as the same pass, in an entry state
+       of its own taken from an unused state code.
+     - ``t_slice_full_maint`` (non-inclusive, seeds 164 and 166),
+       ``a_no_request_while_evicting``
+   * - 33
+     - The I/O port accepted a 17th and 18th read burst while 16 waited for
+       their R beats, because only the burst queue was counted and not the
+       burst in the R walker or a last beat held in the R register. The read
+       proof had proved the wrong bound of 18.
+     - protocol violation
+     - ARREADY counts the queue, the walker and a held last beat, and the
+       queue is one entry shorter.
+     - ``t_slice_full``, ``tb_io_bridge``, ``hyl_io_read@order``
+       (at most 16), ``a_bursts_in_flight``
+   * - 34
+     - Non-inclusive build. An IoRead that missed held no filter entry, so
+       another miss could take that entry as its victim and back-invalidate
+       the line while the read was out.
+     - wrong state
+     - The IoRead holds its line's filter entry until it completes.
+     - ``t_io_ways_deadlock`` (non-inclusive, seed 116), ``t_random_io``
+   * - 35
+     - Mutants that survived their tests: a refused core data beat, the
+       memory handler's fence, the buffer's memory-side read valid, three
+       rows of the filter action table and one of the coherence engine.
+       Five more rows write a value the line already writes or reach only an
+       unused tie-off.
+     - check that cannot run
+     - New unit-test checks and two top-level tests kill the first eight.
+       M021, M027, M035, M038 and M048 are proved equivalent, and the
+       drawing script no longer offers a fault of the same value.
+     - ``make mutants`` (every row), ``make -C formal equiv``,
+       ``t_readshared_lost_dirty``, ``t_io_cancel_victim``
