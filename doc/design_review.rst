@@ -349,3 +349,22 @@ listed in the models document.
        drawing script no longer offers a fault of the same value.
      - ``make mutants`` (every row), ``make -C formal equiv``,
        ``t_readshared_lost_dirty``, ``t_io_cancel_victim``
+   * - 36
+     - In a full proof run six of 32 tasks reached their time limit, the I/O
+       read and snoop filter proofs had stopped elaborating, and the memory
+       handler's harness left the maintenance fence undriven.
+     - check that cannot run
+     - The proofs carry the shared macro table, the memory handler's harness
+       drives the fence, and every task decides on its own within its limit.
+       The tasks that decide in seconds run in CI.
+     - ``make formal``, ``make formal-quick``
+   * - 37
+     - The models did not hold read data against evictions (second review,
+       case 2) or clean and flush under traffic (case 5), nor the parallel
+       memory read of a non-inclusive miss with a filter victim.
+     - check that cannot run
+     - The credit model holds read data against evictions, the message
+       model runs clean and flush under traffic and the parallel read with
+       the victim's data held for its home step, each with the superseded
+       rule kept as a replay.
+     - ``make model`` (both builds), ``make -C model old``
