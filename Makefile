@@ -26,12 +26,9 @@ MACRO_STUBS := $(abspath $(BUILD_DIR))/macros/macros.v
 # Modules that synthesis keeps whole, for their flop counts
 SYNTH_KEEP ?= hyl_slice
 
-# Units whose mutants run in CI
-MUTANT_UNITS ?= repl fabric snoop_filter io_bridge data_array
-# Rows that join by id: those of units with a survivor, all but the survivors
-# (README, known issues)
-MUTANT_IDS ?= M002,M003,M006,M010,M016,M018,M020,M023,M024,M026,M027,M028,M030,M032,M033 \
-	M009,M025,M029,M031,M042,M044 M019 M036,M037 M046,M047 M049 M007,M043,M045 M039,M040,M041,M050
+# Every row of the mutant table runs in CI (make mutants MUTANT_UNITS= MUTANT_IDS=M007 runs one)
+MUTANT_UNITS ?= $(shell tail -n +2 dv/mutants/mutants.tsv | cut -f2 | sort -u)
+MUTANT_IDS ?=
 
 include tools/tools.mk
 include tools/pnr.mk

@@ -52,9 +52,9 @@ AXI4 slave, and software over APB. One clock near 400 MHz runs everything.
   class-of-service way masks that can change under traffic.
 - Up to 28 memory reads per slice, an eight-entry writeback buffer and a
   24-entry pending-write list with read-after-write checks. In the
-  non-inclusive build a miss whose filter victim is in its fill way, or
-  outside the LLC with a clean fill way, reads memory while the victim is
-  back-invalidated.
+  non-inclusive build a miss reads memory while its filter victim is
+  back-invalidated, unless the victim is outside the LLC, held exclusive,
+  beside a dirty fill way.
 - Coherent I/O port: an AXI4 slave that splits bursts into line operations.
   Reads snoop an exclusive owner with SnpOnce and never allocate. Writes
   invalidate every private copy before they become visible, keep per-ID
@@ -119,13 +119,15 @@ make lint test elab mutants formal-quick
 `make lint` runs Verilator and slang on both builds, `make test` runs the unit
 and top-level tests in the simulator (`TESTS="t_smoke tb_tracker"` picks
 some), `make elab` checks both builds for latches, loops and undriven or
-multiply driven nets in synthesis, `make mutants` applies the rows of
-`dv/mutants/mutants.tsv` to copies of the RTL and runs the test named for
-each, and `make formal-quick` runs the 25 proofs that decide in under five
-minutes. Outside CI, `make regress` runs every random test on 50 seeds of
-100,000 cycles in both builds, `make model` runs the Murphi models (it needs
-the Debian package rumur), `make formal` all 32 proofs, `make coverage` the
-coverage build, `make synth` synthesizes the full design and reports slack
+multiply driven nets in synthesis and that the netlist holds no
+simulation-only code, `make mutants` applies every row of
+`dv/mutants/mutants.tsv` to a copy of the RTL and runs the test named for
+it, and `make formal-quick` runs the 28 proofs that decide in seconds.
+Outside CI, `make regress` runs every random test on 50 seeds of 100,000
+cycles in both builds, `make model` runs the Murphi models (it needs the
+Debian package rumur), `make formal` all 37 proofs, five of them the
+equivalence proofs of mutant rows, `make coverage` the line, branch and
+cover-point run, `make synth` synthesizes the full design and reports slack
 and flops by unit (about 14 GB, so never beside the test suite),
 `make pnr PNR_BUILD=inc` or `noninc` lays out one slice at reduced capacity
 (`make pnr-all` both), and `make gate-test` runs three top-level tests on a
@@ -160,15 +162,11 @@ Each test named below in code font is run by `make test` and expected to
 fail, so it does not fail the run. Every other gap is listed with its
 reason.
 
-- `t_backinv_fill_way/noninc`: the memory read of a non-inclusive miss
-  overlaps its filter victim's back-invalidation only when the victim is in
-  the miss's fill way, or outside the LLC with a clean fill way (about four
-  victims in five in the dirty stream). When the victim sits in another LLC
-  way and is held exclusive, or the fill way is dirty, the read leaves only
-  after the victim's SnpInv is answered, while the specification lets it
-  leave at once. The test sees this as an ordering fault (seed 142, cycles
-  19,489 and 23,781). No data is lost. Overlapping those cases needs a
-  second writeback entry or data slot per tracker entry.
+- In the non-inclusive build the memory read of a miss still waits for its
+  filter victim's SnpInv answers in one case: the victim is outside the LLC,
+  held exclusive by a core, and the fill way is dirty, because both lines
+  would need the entry's one writeback buffer entry. In the dirty stream test
+  this is about 7% of filter victims.
 - Timing at 2.5 ns is not met. On this RTL `make synth` gives a worst slack
   of -760.9 ps inclusive and -408.7 ps non-inclusive before buffering
   (-362.2 and -275.4 ps after fan-out repair). The worst path by unit,
@@ -194,19 +192,14 @@ reason.
   external delays.
 - `make gate-test` runs without the bound checkers, whose modules are gone
   from the netlist.
-- Mutants: M038 (walker), M039 to M041 (filter action table), M043 (memory
-  handler fence), M045 (data buffer), M048 and M050 (coherence engine) were
-  drawn for the units added since the first draw and survive their tests.
-  M007 survives because a refused core data beat is taken again in the next
-  cycle (reasoned, not proved), and M035 writes the same constant zero as its
-  old text (its equivalence proof did not finish). These ten are left out of
-  the CI run (`MUTANT_IDS` in the Makefile) until a test or a proof settles
-  them. M021 is waived because its new text writes the same constant zero,
-  and M027 because the reset value it changes is overwritten at allocation
-  before any use (reasoned, not proved).
-- `make formal` as a whole is not in CI. Every task passed when run alone on
-  a loaded machine, the longest in 169 s, and `make formal-quick` in CI runs
-  25 of the 32.
+- Five mutant rows are proved equivalent rather than killed, one more than
+  the two waivers a table may carry: M021, M035 and M038 write the value their
+  line already writes (the drawing script no longer offers such a fault),
+  M027 changes a reset value that is rewritten before any read, and M048
+  reaches only a tie-off of the inclusive build. Each proof is a task of
+  `make -C formal equiv`. No row is waived on reasoning alone.
+- `make formal` as a whole is not in CI. `make formal-quick` in CI runs the
+  28 tasks that decide in seconds, three mutant proofs among them.
 - `make coverage` and `make regress` were not run on this RTL. Coverage was
   last measured before the snoop filter was connected (98.8% of lines and
   99.3% of branches).
@@ -220,9 +213,7 @@ reason.
   counterexample.
 - A walk by address issues a maintenance transaction for every line of the
   range that maps to the slice, cached or not, each taking a tracker entry,
-  rather than a scan pass that skips lines no cache holds. The reservation
-  of the next free entry is exercised by the walker and tracker unit tests
-  only, because no top-level test fills all 32 entries.
+  rather than a scan pass that skips lines no cache holds.
 - A buffer slot filled from memory and then overwritten by one beat alone
   would read a stale other beat, because the fill flag covers the whole
   slot. No tracker path writes one beat alone, and the buffer's checker
