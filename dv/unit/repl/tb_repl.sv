@@ -325,6 +325,10 @@ module tb_repl;
     // No candidate moves nothing
     do_op(`HYL_REPL_DRRIP, 1, OP_VICTIM, pick_set(1), 0, random_row(), '0, '1, '1);
 
+    // The unused op code changes neither the row nor the selector
+    do_op(`HYL_REPL_DRRIP, 1, 2'd3, pick_set(1), 0, random_row(), '1, '0, '0);
+    do_op(`HYL_REPL_SRRIP, 1, 2'd3, pick_set(0), 5, random_row(), '1, '1, '0);
+
     // Random operations in every mode, changing mode now and then
     for (int i = 0; i < RANDOM_OPS; i++) begin
       random_op(2'(i / 5000 % 3));
