@@ -3,9 +3,12 @@
 
 import argparse
 import concurrent.futures
+import os
 import re
 import subprocess
 import sys
+import threading
+import time
 from collections import defaultdict
 from pathlib import Path
 
@@ -14,13 +17,13 @@ import run_tests  # noqa: E402
 
 COVER_MODULE = "dv/tb/hyl_cover.sv"
 
-# The C++ of tb_top is compiled without optimization in a dozen pieces. At
-# -O1 one piece took over ten minutes, while the whole -O0 build takes about
-# twelve and the tests run about 13 times slower.
+# The tests ran about 13 times slower than in the simulator at -O0. At -O1 a
+# dozen output groups left one piece of tb_top compiling for over ten
+# minutes, so tb_top is split into more groups and compiled in parallel.
 BUILD = ("verilator --binary --quiet --timing --assert -Wno-fatal -Wno-lint -Wno-style "
          "--x-assign unique --x-initial unique --coverage-line --coverage-user "
-         "-CFLAGS -O0 --output-groups 12 -j {threads} --Mdir {objdir} --top-module {top} "
-         "-f {filelist} {extra} {params}")
+         "-CFLAGS -{opt} --output-groups {groups} -j {threads} --Mdir {objdir} "
+         "--top-module {top} -f {filelist} {extra} {params}")
 RUN = "{objdir}/V{top} +verilator+seed+{seed} {plusargs} +verilator+coverage+file+{data}"
 
 
@@ -128,14 +131,55 @@ def percent(hit, total):
     return f"{100.0 * hit / total:5.1f}%" if total else "    -"
 
 
+def tree_memory(pid):
+    # Resident memory of a process and all its descendants, in kiB
+    parents, rss = defaultdict(list), {}
+    for entry in Path("/proc").iterdir():
+        if not entry.name.isdigit():
+            continue
+        try:
+            status = (entry / "status").read_text()
+        except OSError:
+            continue
+        fields = dict(line.split(":", 1) for line in status.splitlines() if ":" in line)
+        parents[int(fields.get("PPid", "0"))].append(int(entry.name))
+        rss[int(entry.name)] = int(fields.get("VmRSS", "0 kB").split()[0])
+    total, stack = 0, [pid]
+    while stack:
+        current = stack.pop()
+        total += rss.get(current, 0)
+        stack.extend(parents.get(current, []))
+    return total
+
+
+class MemoryWatch(threading.Thread):
+    # Samples the run's whole process tree, so the peak is that of all jobs together
+    def __init__(self, period=5.0):
+        super().__init__(daemon=True)
+        self.period = period
+        self.peak = 0
+        self.done = threading.Event()
+
+    def run(self):
+        while not self.done.is_set():
+            self.peak = max(self.peak, tree_memory(os.getpid()))
+            self.done.wait(self.period)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--root", type=Path, default=Path.cwd())
     parser.add_argument("--build-dir", type=Path, default=Path("build/cov"))
     parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--build-timeout", type=int, default=1800)
-    parser.add_argument("--timeout", type=int, default=1200, help="seconds per run")
+    parser.add_argument("--opt", default="O1", choices=["O0", "O1", "O2"],
+                        help="C++ optimization of the test benches")
+    parser.add_argument("--groups", type=int, default=48,
+                        help="output groups of the tb_top C++")
+    parser.add_argument("--build-timeout", type=int, default=3600)
+    parser.add_argument("--timeout", type=int, default=2400, help="seconds per run")
     parser.add_argument("--target", type=float, default=90.0)
+    parser.add_argument("--tests", nargs="*", help="run only these tests (for debugging; "
+                        "a partial run always fails)")
     parser.add_argument("--no-build", action="store_true",
                         help="run on the binaries already in the build folder")
     parser.add_argument("--report-only", action="store_true",
@@ -147,6 +191,9 @@ def main():
     for folder in ("obj", "logs", "data"):
         (out / folder).mkdir(parents=True, exist_ok=True)
     problems = []
+    started = time.monotonic()
+    watch = MemoryWatch()
+    watch.start()
 
     # The runner's tests, less its known issues
     tests, listing_problems = run_tests.collect(root)
@@ -154,23 +201,30 @@ def main():
     known = run_tests.known_issues(root / "README.md")
     skipped = [t["name"] for t in tests if t["name"] in known or t["name"].split("/")[0] in known]
     tests = [t for t in tests if t["name"] not in skipped]
+    if args.tests:
+        tests = [t for t in tests if t["name"] in args.tests or
+                 t["name"].split("/")[0] in args.tests or
+                 "/".join(t["name"].split("/")[:2]) in args.tests]
+        problems.append(f"only {len(tests)} chosen tests were run")
     if not (root / COVER_MODULE).exists():
         problems.append(f"{COVER_MODULE} is missing")
 
     # One build per testbench and design build, named like tb_top_inc
     builds = {}
     for test in tests:
-        key = test["top"] + "".join("_" + part for part in test["name"].split("/")[1:])
-        test["key"] = key
-        builds.setdefault(key, test)
-    # Longest builds first
-    order = sorted(builds, key=lambda k: builds[k]["top"] != "tb_top")
+        parts = test["name"].split("/")
+        test["build"] = parts[1] if len(parts) > 1 and parts[1] in run_tests.BUILDS else ""
+        test["key"] = test["top"] + (f"_{test['build']}" if test["build"] else "")
+        test["data"] = out / "data" / (test["name"].replace("/", "_") + ".dat")
+        builds.setdefault(test["key"], test)
+    top_builds = [key for key in builds if builds[key]["top"] == "tb_top"]
+    unit_builds = [key for key in builds if key not in top_builds]
     print(f"coverage: {len(tests)} tests, {len(builds)} builds, {args.jobs} jobs, "
-          f"output in {out}", flush=True)
+          f"-{args.opt}, output in {out}", flush=True)
     if skipped:
         print(f"coverage: known issues not run: {', '.join(skipped)}", flush=True)
 
-    def build(key):
+    def build(key, threads):
         test = builds[key]
         log = out / "logs" / f"build_{key}.log"
         if args.no_build:
@@ -178,45 +232,76 @@ def main():
             print(f"{'REUSED' if ready else 'NO BIN'} {key}", flush=True)
             return ready
         log.unlink(missing_ok=True)
-        extra = COVER_MODULE if test["top"] == "tb_top" else ""
-        cmd = BUILD.format(threads=1, objdir=out / "obj" / key, top=test["top"],
-                           filelist=test["filelist"], extra=extra, params=test["params"])
+        begin = time.monotonic()
+        top = test["top"] == "tb_top"
+        cmd = BUILD.format(opt=args.opt, groups=args.groups if top else 1, threads=threads,
+                           objdir=out / "obj" / key, top=test["top"],
+                           filelist=test["filelist"], extra=COVER_MODULE if top else "",
+                           params=test["params"])
         status = run_tests.shell(cmd, root, log, args.build_timeout)
-        print(f"{'BUILT ' if status == 0 else 'BROKEN'} {key}", flush=True)
+        minutes = (time.monotonic() - begin) / 60
+        word = "BUILT " if status == 0 else "TIMEOUT" if status is None else "BROKEN"
+        print(f"{word} {key} in {minutes:.1f} min", flush=True)
         return status == 0
 
     def run(test):
-        name = test["name"].replace("/", "_")
-        log = out / "logs" / f"{name}.log"
-        data = out / "data" / f"{name}.dat"
+        log = out / "logs" / f"{test['name'].replace('/', '_')}.log"
         log.unlink(missing_ok=True)
-        data.unlink(missing_ok=True)
+        test["data"].unlink(missing_ok=True)
         cmd = RUN.format(objdir=out / "obj" / test["key"], top=test["top"], seed=test["seed"],
-                         plusargs=test["plusargs"], data=data)
+                         plusargs=test["plusargs"], data=test["data"])
+        begin = time.monotonic()
         status = run_tests.shell(cmd, root, log, args.timeout)
+        seconds = time.monotonic() - begin
         text = log.read_text(errors="replace").splitlines()
-        passed = status == 0 and text.count("TEST PASSED") == 1 and data.exists()
+        passed = status == 0 and text.count("TEST PASSED") == 1 and test["data"].exists()
         outcome = "timeout" if status is None else "pass" if passed else "fail"
-        print(f"{outcome.upper():7} {test['name']}", flush=True)
-        return outcome
+        print(f"{outcome.upper():7} {test['name']} in {seconds:.0f} s", flush=True)
+        return outcome, seconds
+
+    # Run times of the last run put the longest tests first
+    durations_file = out / "durations.txt"
+    durations = {}
+    if durations_file.exists():
+        for line in durations_file.read_text().splitlines():
+            name, _, seconds = line.rpartition(" ")
+            durations[name] = float(seconds)
 
     if args.report_only:
         problems.append("report only: no build or test was run")
-        built, outcomes = dict.fromkeys(order, True), {}
+        built, outcomes = dict.fromkeys(builds, True), {}
     else:
+        # The two tb_top builds share the jobs, then the unit builds and tests use them all
+        threads = max(1, args.jobs // max(1, len(top_builds)))
+        with concurrent.futures.ThreadPoolExecutor(max(1, len(top_builds))) as pool:
+            built = dict(zip(top_builds, pool.map(lambda k: build(k, threads), top_builds)))
         with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs)) as pool:
-            built = dict(zip(order, pool.map(build, order)))
+            built.update(zip(unit_builds, pool.map(lambda k: build(k, 1), unit_builds)))
+            build_minutes = (time.monotonic() - started) / 60
+            print(f"coverage: builds took {build_minutes:.1f} min", flush=True)
             runnable = [t for t in tests if built[t["key"]]]
-            outcomes = dict(zip((t["name"] for t in runnable), pool.map(run, runnable)))
-    for key in order:
+            runnable.sort(key=lambda t: -durations.get(t["name"], 1e9 if t["top"] == "tb_top"
+                                                       else 0))
+            results = dict(zip((t["name"] for t in runnable), pool.map(run, runnable)))
+        outcomes = {name: result[0] for name, result in results.items()}
+        durations.update({name: result[1] for name, result in results.items()})
+        durations_file.write_text("".join(f"{name} {seconds:.0f}\n"
+                                          for name, seconds in sorted(durations.items())))
+    for key in builds:
         if not built[key]:
             problems.append(f"build {key} failed, see {out}/logs/build_{key}.log")
     for test in tests:
-        if outcomes.get(test["name"], "pass") != "pass":
+        if not built[test["key"]]:
+            problems.append(f"{test['name']} was not run, its build failed")
+        elif outcomes.get(test["name"], "pass") != "pass":
             problems.append(f"{test['name']} {outcomes[test['name']]}ed, its coverage is lost")
 
     # Merge, annotate and summarize with the coverage tool
-    data = sorted((out / "data").glob("*.dat"))
+    data = [t["data"] for t in tests if t["data"].exists()]
+    stale = sorted(set((out / "data").glob("*.dat")) - set(data))
+    if stale:
+        problems.append(f"{len(stale)} data files in {out / 'data'} belong to no test of "
+                        "this run and were left out")
     merged = out / "merged.dat"
     info = out / "merged.info"
     for path in (merged, info):
@@ -239,6 +324,8 @@ def main():
     # Per-file table, exclusions applied
     exclusions = read_exclusions(root, (root / args.exclusions), problems)
     rtl_files = read_filelist(root, "rtl/hyl_llc.f")
+    if not rtl_files:
+        problems.append("rtl/hyl_llc.f names no RTL file")
     lines = read_info(info, root) if info.exists() else {}
     branches = read_branches(merged, root) if merged.exists() else {}
     if info.exists() and not any(name in lines for name in rtl_files):
@@ -251,8 +338,8 @@ def main():
 
     used = set()
     totals = [0, 0, 0, 0, 0]
-    below = []
-    print(f"\n{'RTL file':40} {'lines':>16} {'branches':>16} {'excluded':>8}")
+    below, empty = [], []
+    print(f"\n{'RTL file':40} {'lines':>18} {'branches':>18} {'excluded':>8}")
     for name in rtl_files:
         line_hits = lines.get(name, {})
         branch_hits = branches.get(name, {})
@@ -266,42 +353,46 @@ def main():
                sum(1 for hits in kept_branches if hits), len(kept_branches), excluded]
         totals = [a + b for a, b in zip(totals, row)]
         if not row[1] and not row[3]:
-            print(f"{name:40} {'no coverage points':>33} {excluded:8}")
+            print(f"{name:40} {'no coverage points':>37} {excluded:8}")
+            empty.append(name)
             continue
         print(f"{name:40} {row[0]:5}/{row[1]:<5} {percent(row[0], row[1])} "
               f"{row[2]:5}/{row[3]:<5} {percent(row[2], row[3])} {excluded:8}")
-        if (row[1] and 100 * row[0] < args.target * row[1]) or \
-                (row[3] and 100 * row[2] < args.target * row[3]):
-            below.append(name)
+        for kind, hit, total in (("lines", row[0], row[1]), ("branches", row[2], row[3])):
+            if total and 100 * hit < args.target * total:
+                below.append(f"{name} {kind} {100.0 * hit / total:.1f}%")
     print(f"{'total':40} {totals[0]:5}/{totals[1]:<5} {percent(totals[0], totals[1])} "
           f"{totals[2]:5}/{totals[3]:<5} {percent(totals[2], totals[3])} {totals[4]:8}")
+    if empty:
+        print(f"files with no coverage points: {', '.join(empty)}")
     for number in sorted(set(exclusions.values()) - {exclusions[key] for key in used}):
         problems.append(f"{args.exclusions.name} line {number} matches no coverage point")
-    if below:
-        print(f"below {args.target:g}% in lines or branches: {', '.join(below)}")
+    for item in below:
+        problems.append(f"below {args.target:g}%: {item}")
     for kind, hit, total in (("line", totals[0], totals[1]), ("branch", totals[2], totals[3])):
         if not total:
             problems.append(f"no {kind} coverage points in the RTL")
         elif 100 * hit < args.target * total:
-            problems.append(f"{kind} coverage {100.0 * hit / total:.1f}% is below "
+            problems.append(f"total {kind} coverage {100.0 * hit / total:.1f}% is below "
                             f"{args.target:g}%")
 
     # Cover points, per build
     if (root / COVER_MODULE).exists():
         expected = re.findall(r"^\s*(c_\w+)\s*:", (root / COVER_MODULE).read_text(), re.M)
-        per_build = {"inc": defaultdict(int), "noninc": defaultdict(int)}
+        if not expected:
+            problems.append(f"{COVER_MODULE} holds no cover point")
+        per_build = {build: defaultdict(int) for build in run_tests.BUILDS}
         found = set()
-        for path in data:
-            build_name = path.stem.split("_")[-1]
-            if build_name in per_build:
-                for point, hits in read_user_points(path, root).items():
-                    per_build[build_name][point] += hits
+        for test in tests:
+            if test["build"] and test["data"].exists():
+                for point, hits in read_user_points(test["data"], root).items():
+                    per_build[test["build"]][point] += hits
                     found.add(point)
-        print(f"\n{'cover point':32} {'inc':>9} {'noninc':>9}")
+        print(f"\n{'cover point':32} " + " ".join(f"{b:>9}" for b in per_build))
         missed = []
         for point in expected:
-            counts = [per_build[b].get(point, 0) for b in ("inc", "noninc")]
-            print(f"{point:32} {counts[0]:9} {counts[1]:9}")
+            counts = [per_build[b].get(point, 0) for b in per_build]
+            print(f"{point:32} " + " ".join(f"{c:9}" for c in counts))
             if data and point not in found:
                 problems.append(f"cover point {point} is missing from the coverage data")
             elif not sum(counts):
@@ -310,7 +401,11 @@ def main():
         if missed:
             problems.append(f"cover points never hit: {', '.join(missed)}")
 
+    watch.done.set()
+    watch.join()
     print(f"\nannotated sources: {out}/annotated")
+    print(f"coverage: {(time.monotonic() - started) / 60:.1f} min, peak memory of all jobs "
+          f"{watch.peak / 1048576:.1f} GiB")
     for problem in problems:
         print(f"FAIL   {problem}")
     print("coverage: " + ("FAILED" if problems else "PASSED"))
