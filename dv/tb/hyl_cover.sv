@@ -47,11 +47,20 @@ module hyl_cover (
     input logic                      alloc_valid,
     input logic [   `HYL_SLOT_W-1:0] alloc_entry,
     input logic                      retire_valid,
-    input logic [   `HYL_SLOT_W-1:0] retire_entry
+    input logic [   `HYL_SLOT_W-1:0] retire_entry,
+
+    // White-box taps: the hooks show neither park reasons nor the writeback buffer
+    input logic                         pass_parked,
+    input logic                         pass_retry,
+    input logic [    `HYL_WAIT_W-1:0]   pass_reason,
+    input logic [      `HYL_ID_W-1:0]   pass_id,
+    input logic [                39:0]  set_waiters,
+    input logic [       `HYL_WAYS-1:0]  decide_candidates,
+    input logic                         wake_update,
+    input logic [`HYL_WB_ENTRIES-1:0]   wb_free
 );
 
   localparam int NUM_SLOTS = `HYL_ENTRIES + `HYL_NUM_CORES;
-  localparam int WINDOW = 8;
 
   // Transaction table rows
   localparam int ROW_RS_NONE_E = 0;
@@ -112,9 +121,13 @@ module hyl_cover (
   logic hazard_seen[logic [`HYL_LINE_W-1:0]];
   logic hazard_cleared[logic [`HYL_LINE_W-1:0]];
 
-  logic [WINDOW-1:0] slot_freed_history;
-  logic [WINDOW-1:0] mask_update_history;
-  logic parked_since_update;
+  // A pass sees wake events from S1 to its write stage, four cycles in all
+  localparam int FLIGHT = 3;
+  logic [FLIGHT-1:0] mask_flight;
+  logic [FLIGHT-1:0] wake_flight;
+  logic decide_blocked;
+  logic [39:0] parked_blocked;
+  logic parked;
 
   // Working values of the clocked block
   int slot;
@@ -130,6 +143,8 @@ module hyl_cover (
   logic backinv_dirty_hit;
   logic read_err_victim_hit;
   logic hazard_wait_hit;
+
+  assign parked = pass_parked && !pass_retry;
 
   // Table row of a retiring transaction
   function automatic int row_of(input int slot);
@@ -185,9 +200,10 @@ module hyl_cover (
       tracker_count <= 0;
       reads_open <= 0;
       write_open <= '0;
-      slot_freed_history <= '0;
-      mask_update_history <= '0;
-      parked_since_update <= 1'b0;
+      mask_flight <= '0;
+      wake_flight <= '0;
+      decide_blocked <= 1'b0;
+      parked_blocked <= '0;
       for (int e = 0; e < `HYL_ENTRIES; e++) begin
         snp_sent[e] = '0;
         snp_dirty[e] = '0;
@@ -200,12 +216,14 @@ module hyl_cover (
       reads_open <= reads_open + ((m_mem_rd_valid && m_mem_rd_ready) ? 1 : 0)
           - ((s_mem_rdata_valid && s_mem_rdata_ready) ? 1 : 0);
 
-      slot_freed_history <= {slot_freed_history[WINDOW-2:0],
-                             s_mem_rdata_valid && s_mem_rdata_ready &&
-                             reads_open == `HYL_MAX_MEM_READS};
-      mask_update_history <= {mask_update_history[WINDOW-2:0], cfg_mask_update};
-      if (cfg_mask_update) parked_since_update <= 1'b0;
-      else if (evt[`HYL_EVT_PARK]) parked_since_update <= 1'b1;
+      // Wake events in flight and set waiters with every allowed way locked
+      mask_flight <= {mask_flight[FLIGHT-2:0], cfg_mask_update};
+      wake_flight <= {wake_flight[FLIGHT-2:0], wake_update};
+      decide_blocked <= decide_candidates == '0;
+      if (parked && pass_reason == `HYL_WAIT_SET)
+        parked_blocked <= (parked_blocked & set_waiters) | (40'(decide_blocked) << pass_id);
+      else
+        parked_blocked <= parked_blocked & set_waiters;
 
       // Per-entry records are only read here, so they are written at once and a
       // commit and retirement in the same cycle still meet
@@ -360,10 +378,20 @@ module hyl_cover (
   // Parking, errors and full resources
   c_park :
   cover property (@(posedge clk) disable iff (rst) evt[`HYL_EVT_PARK]);
-  c_wake_race_read_slot :
-  cover property (@(posedge clk) disable iff (rst) evt[`HYL_EVT_PARK] && slot_freed_history != '0);
+  c_park_set :
+  cover property (@(posedge clk) disable iff (rst) parked && pass_reason == `HYL_WAIT_SET);
+  c_park_wb :
+  cover property (@(posedge clk) disable iff (rst) parked && pass_reason == `HYL_WAIT_WB);
+  c_park_snpq :
+  cover property (@(posedge clk) disable iff (rst) parked && pass_reason == `HYL_WAIT_SNPQ);
+  c_wake_race_release :
+  cover property (@(posedge clk) disable iff (rst) pass_parked && pass_retry
+                  && !wake_update && wake_flight == '0);
   c_wake_race_mask_write :
-  cover property (@(posedge clk) disable iff (rst) evt[`HYL_EVT_PARK] && mask_update_history != '0);
+  cover property (@(posedge clk) disable iff (rst) pass_parked && pass_retry
+                  && (cfg_mask_update || mask_flight != '0));
+  c_wb_buffer_full :
+  cover property (@(posedge clk) disable iff (rst) wb_free == '0);
   c_backinv_dirty :
   cover property (@(posedge clk) backinv_dirty_hit);
   c_read_err_with_victim :
@@ -372,9 +400,9 @@ module hyl_cover (
   cover property (@(posedge clk) disable iff (rst) evt[`HYL_EVT_ECC_CORRECTED]);
   c_ecc_double :
   cover property (@(posedge clk) disable iff (rst) ecc_err_valid);
-  c_mask_write_while_parked :
-  cover property (@(posedge clk) disable iff (rst) cfg_mask_update && parked_since_update
-                  && tracker_count != 0);
+  c_mask_write_all_locked :
+  cover property (@(posedge clk) disable iff (rst) cfg_mask_update
+                  && (parked_blocked & set_waiters) != '0);
   c_tracker_full :
   cover property (@(posedge clk) disable iff (rst) tracker_count == `HYL_ENTRIES);
   c_read_slots_full :
@@ -428,5 +456,13 @@ bind hyl_slice hyl_cover u_hyl_cover (
     .alloc_valid      (alloc_valid),
     .alloc_entry      (alloc_entry),
     .retire_valid     (retire_valid),
-    .retire_entry     (retire_entry)
+    .retire_entry     (retire_entry),
+    .pass_parked      (u_tracker.w_parked),
+    .pass_retry       (u_tracker.w_final_retry),
+    .pass_reason      (u_tracker.w_final_reason),
+    .pass_id          (u_tracker.w_id),
+    .set_waiters      (u_tracker.req_set_member),
+    .decide_candidates(u_tag_pipe.d_cand_reg),
+    .wake_update      (wake_update),
+    .wb_free          (u_mem_handler.wb_free)
 );
