@@ -20,9 +20,11 @@ COVER_MODULE = "dv/tb/hyl_cover.sv"
 # The tests ran about 13 times slower than in the simulator at -O0. At -O1 a
 # dozen output groups left one piece of tb_top compiling for over ten
 # minutes, so tb_top is split into more groups and compiled in parallel.
+# The C reference model is compiled as C++ here, where its uncast calloc
+# results are errors, so the compiler is made permissive.
 BUILD = ("verilator --binary --quiet --timing --assert -Wno-fatal -Wno-lint -Wno-style "
          "--x-assign unique --x-initial unique --coverage-line --coverage-user "
-         "-CFLAGS -{opt} --output-groups {groups} -j {threads} --Mdir {objdir} "
+         "-CFLAGS -{opt} -CFLAGS -fpermissive --output-groups {groups} -j {threads} --Mdir {objdir} "
          "--top-module {top} -f {filelist} {extra} {params}")
 RUN = "{objdir}/V{top} +verilator+seed+{seed} {plusargs} +verilator+coverage+file+{data}"
 
