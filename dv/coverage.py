@@ -19,7 +19,8 @@ COVER_MODULE = "dv/tb/hyl_cover.sv"
 
 # The tests ran about 13 times slower than in the simulator at -O0. At -O1 a
 # dozen output groups left one piece of tb_top compiling for over ten
-# minutes, so tb_top is split into more groups and compiled in parallel.
+# minutes, and the fabric's unit bench in one piece took longer still, so
+# every bench is split into more groups.
 # The C reference model is compiled as C++ here, where its uncast calloc
 # results are errors, so the compiler is made permissive.
 BUILD = ("verilator --binary --quiet --timing --assert -Wno-fatal -Wno-lint -Wno-style "
@@ -176,7 +177,7 @@ def main():
     parser.add_argument("--opt", default="O1", choices=["O0", "O1", "O2"],
                         help="C++ optimization of the test benches")
     parser.add_argument("--groups", type=int, default=48,
-                        help="output groups of the tb_top C++")
+                        help="output groups of the C++ of each testbench")
     parser.add_argument("--build-timeout", type=int, default=3600)
     parser.add_argument("--timeout", type=int, default=2400, help="seconds per run")
     parser.add_argument("--target", type=float, default=90.0)
@@ -236,7 +237,7 @@ def main():
         log.unlink(missing_ok=True)
         begin = time.monotonic()
         top = test["top"] == "tb_top"
-        cmd = BUILD.format(opt=args.opt, groups=args.groups if top else 1, threads=threads,
+        cmd = BUILD.format(opt=args.opt, groups=args.groups, threads=threads,
                            objdir=out / "obj" / key, top=test["top"],
                            filelist=test["filelist"], extra=COVER_MODULE if top else "",
                            params=test["params"])
