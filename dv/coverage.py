@@ -27,6 +27,15 @@ BUILD = ("verilator --binary --quiet --timing --assert -Wno-fatal -Wno-lint -Wno
          "--x-assign unique --x-initial unique --coverage-line --coverage-user "
          "-CFLAGS -{opt} -CFLAGS -fpermissive --output-groups {groups} -j {threads} --Mdir {objdir} "
          "--top-module {top} -f {filelist} {extra} {params}")
+# The testbench's own module is one C++ class of some 40 MB, which takes most
+# of the build at -O1 and little of the run time, so it is compiled at -O0.
+# Its files cannot use the precompiled header made at -O1, so they include
+# the header itself. Make reads this file through MAKEFILES.
+BENCH_MAKEFILE = """\
+V{top}_{top}__%.o: CPPFLAGS += -O0
+V{top}_{top}__%.o: VK_PCH_I_FAST = -include V{top}__pch.h
+V{top}_{top}__%.o: VK_PCH_I_SLOW = -include V{top}__pch.h
+"""
 RUN = "{objdir}/V{top} +verilator+seed+{seed} {plusargs} +verilator+coverage+file+{data}"
 
 
@@ -241,7 +250,9 @@ def main():
                            objdir=out / "obj" / key, top=test["top"],
                            filelist=test["filelist"], extra=COVER_MODULE if top else "",
                            params=test["params"])
-        status = run_tests.shell(cmd, root, log, args.build_timeout)
+        makefile = out / "obj" / f"{key}.mk"
+        makefile.write_text(BENCH_MAKEFILE.format(top=test["top"]))
+        status = run_tests.shell(f"MAKEFILES={makefile} {cmd}", root, log, args.build_timeout)
         minutes = (time.monotonic() - begin) / 60
         word = "BUILT " if status == 0 else "TIMEOUT" if status is None else "BROKEN"
         print(f"{word} {key} in {minutes:.1f} min", flush=True)
