@@ -344,11 +344,20 @@ def main():
     branches = read_branches(merged, root) if merged.exists() else {}
     if info.exists() and not any(name in lines for name in rtl_files):
         problems.append(f"{info} holds no RTL file")
-    # A file the builds never read has no points for a different reason
-    read = "".join(path.read_text(errors="replace") for path in (out / "obj").glob("*/V*__ver.d"))
+    # A file the builds never read has no points for a different reason, and
+    # so has one that no build with data read
+    read = {path.parent.name: path.read_text(errors="replace")
+            for path in (out / "obj").glob("*/V*__ver.d")}
+    with_data = {t["key"] for t in tests if t["data"].exists()}
     for name in rtl_files:
-        if name not in read:
+        if not any(name in text for text in read.values()):
             problems.append(f"{name} was not in any build, the file list changed after it")
+        elif not any(name in read.get(key, "") for key in with_data):
+            problems.append(f"{name} has no data, no build that read it finished a test")
+
+    # Included RTL with points of its own, such as the SRAM macro table
+    rtl_files += sorted(name for name in set(lines) | set(branches)
+                        if name.startswith("rtl/") and name not in rtl_files)
 
     used = set()
     totals = [0, 0, 0, 0, 0]
