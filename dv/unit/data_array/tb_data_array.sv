@@ -708,6 +708,83 @@ module tb_data_array;
   endtask
 
   // ---------------------------------------------------------------------------------------------
+  // Bit flips through the RAM wrappers' test hook, in a flop array and in one of several
+  // register file macros
+
+  logic        flop_ce = 1'b0;
+  logic        flop_we = 1'b0;
+  logic [ 3:0] flop_addr = '0;
+  logic [ 7:0] flop_wdata = '0;
+  logic [ 7:0] flop_rdata;
+  logic        regfile_we = 1'b0;
+  logic        regfile_re = 1'b0;
+  logic [ 7:0] regfile_addr = '0;
+  logic [63:0] regfile_wdata = '0;
+  logic [63:0] regfile_rdata;
+
+  hyl_sram_sp #(
+      .DEPTH       (16),
+      .WIDTH       (8),
+      .ADDR_W      (4),
+      .READ_LATENCY(1)
+  ) u_flop_ram (
+      .clk  (clk),
+      .ce   (flop_ce),
+      .we   (flop_we),
+      .addr (flop_addr),
+      .wdata(flop_wdata),
+      .rdata(flop_rdata)
+  );
+
+  hyl_sram_1r1w #(
+      .DEPTH       (256),
+      .WIDTH       (64),
+      .ADDR_W      (8),
+      .READ_LATENCY(1)
+  ) u_regfile_ram (
+      .clk  (clk),
+      .we   (regfile_we),
+      .waddr(regfile_addr),
+      .wdata(regfile_wdata),
+      .re   (regfile_re),
+      .raddr(regfile_addr),
+      .rdata(regfile_rdata)
+  );
+
+  task automatic run_flips();
+    @(negedge clk);
+    flop_ce = 1'b1;
+    flop_we = 1'b1;
+    flop_addr = 4'd5;
+    flop_wdata = 8'h3C;
+    regfile_we = 1'b1;
+    regfile_addr = 8'd177;
+    regfile_wdata = 64'h0123_4567_89AB_CDEF;
+    @(negedge clk);
+    flop_ce = 1'b0;
+    flop_we = 1'b0;
+    regfile_we = 1'b0;
+
+    u_flop_ram.tb_flip(5, 6);
+    u_regfile_ram.tb_flip(177, 40);
+
+    @(negedge clk);
+    flop_ce = 1'b1;
+    regfile_re = 1'b1;
+    @(negedge clk);
+    flop_ce = 1'b0;
+    regfile_re = 1'b0;
+    if (flop_rdata !== 8'h7C) begin
+      $error("flop RAM after a flip reads %h, expected 7c", flop_rdata);
+      errors++;
+    end
+    if (regfile_rdata !== 64'h0123_4467_89AB_CDEF) begin
+      $error("register file after a flip reads %h, expected 0123446789abcdef", regfile_rdata);
+      errors++;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
 
   initial begin
     rd_valid = 0;
@@ -734,6 +811,7 @@ module tb_data_array;
       run_array();
       run_buffer();
     join
+    run_flips();
 
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "%0d errors", errors);
