@@ -216,8 +216,11 @@ mutants: dv/mutants/mutants.tsv
 	python3 dv/mutants/run.py --table $< --units "$(MUTANT_UNITS)" --ids "$(MUTANT_IDS)" \
 		--build-dir $(BUILD_DIR)/mutants --jobs $(JOBS)
 
+# Two of its builds at once take about 11 GB (doc/coverage.rst)
+COVERAGE_JOBS ?= 4
+
 coverage:
-	python3 dv/coverage.py --build-dir $(BUILD_DIR)/cov --jobs $(VERILATOR_JOBS)
+	python3 dv/coverage.py --build-dir $(BUILD_DIR)/cov --jobs $(COVERAGE_JOBS)
 
 formal:
 	$(MAKE) -C formal BUILD_DIR=$(abspath $(BUILD_DIR))/formal

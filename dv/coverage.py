@@ -21,11 +21,9 @@ COVER_MODULE = "dv/tb/hyl_cover.sv"
 # dozen output groups left one piece of tb_top compiling for over ten
 # minutes, and the fabric's unit bench in one piece took longer still, so
 # every bench is split into more groups.
-# The C reference model is compiled as C++ here, where its uncast calloc
-# results are errors, so the compiler is made permissive.
 BUILD = ("verilator --binary --quiet --timing --assert -Wno-fatal -Wno-lint -Wno-style "
          "--x-assign unique --x-initial unique --coverage-line --coverage-user "
-         "-CFLAGS -{opt} -CFLAGS -fpermissive --output-groups {groups} -j {threads} --Mdir {objdir} "
+         "-CFLAGS -{opt} --output-groups {groups} -j {threads} --Mdir {objdir} "
          "--top-module {top} -f {filelist} {extra} {params}")
 # The testbench's own module is one C++ class of some 40 MB, which takes most
 # of the build at -O1 and little of the run time, so it is compiled at -O0.

@@ -114,7 +114,7 @@ void hyl_ref_maint_start(int flush, int range, long long first_line, long long l
     maint.set_mask = (1 << set_w) - 1;
     maint.by_address = maint.range && hyl_ref_maint_by_address(first_line, last_line, set_w);
     if (maint.by_address)
-        maint.commits = calloc((size_t)(last_line - first_line + 1), 1);
+        maint.commits = (unsigned char *)calloc((size_t)(last_line - first_line + 1), 1);
 }
 
 /* One maintenance commit: of the operation's kind, and on a line that it selects */
