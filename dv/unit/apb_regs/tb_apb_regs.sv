@@ -98,11 +98,11 @@ module apb_regs_env #(
   localparam logic [31:0] STATUS_WR_ERR = 32'h4;
   localparam logic [31:0] IRQ_MAINT_DONE = 32'h4;
 
-  logic psel;
-  logic penable;
-  logic pwrite;
-  logic [11:0] paddr;
-  logic [31:0] pwdata;
+  logic psel = 1'b0;
+  logic penable = 1'b0;
+  logic pwrite = 1'b0;
+  logic [11:0] paddr = '0;
+  logic [31:0] pwdata = '0;
   logic [31:0] prdata;
   logic pready;
   logic pslverr;
@@ -166,16 +166,46 @@ module apb_regs_env #(
     if (errors > 20) $fatal(1, "too many errors");
   endtask
 
-  // APB master: setup and access phase, checks PSLVERR against the expectation
+  // Transfer request, taken by the APB master
+  bit request_valid = 1'b0;
+  bit request_write;
+  logic [11:0] request_addr;
+  logic [31:0] request_data;
+
+  // APB master. Every pin is driven here, once per cycle and on the falling
+  // edge, because Verilator does not keep the order of two nonblocking writes
+  // to one signal in the same time step. The tasks call just after a rising
+  // edge, so a request still reaches the DUT at the next rising edge. PSEL
+  // stays high into the next setup phase when a request is waiting, as APB
+  // allows.
+  always @(negedge clk) begin
+    if (psel && !penable) begin
+      penable <= 1'b1;
+    end else if (request_valid) begin
+      psel          <= 1'b1;
+      penable       <= 1'b0;
+      pwrite        <= request_write;
+      paddr         <= request_addr;
+      pwdata        <= request_data;
+      request_valid = 1'b0;
+    end else begin
+      psel    <= 1'b0;
+      penable <= 1'b0;
+    end
+  end
+
+  // One transfer, checks PSLVERR against the expectation
   task automatic apb_access(input bit write, input logic [11:0] addr, input logic [31:0] data,
                             input bit refused, output logic [31:0] read);
-    psel    <= 1'b1;
-    penable <= 1'b0;
-    pwrite  <= write;
-    paddr   <= addr;
-    pwdata  <= data;
+    request_write = write;
+    request_addr  = addr;
+    request_data  = data;
+    request_valid = 1'b1;
+    wait (!request_valid);
+
+    // Access phase
     @(posedge clk);
-    penable <= 1'b1;
+    @(negedge clk);
     #1;
     read = prdata;
     if (pslverr !== refused)
@@ -189,8 +219,6 @@ module apb_regs_env #(
             ));
     @(posedge clk);
     #1;
-    psel    <= 1'b0;
-    penable <= 1'b0;
   endtask
 
   task automatic apb_write(input logic [11:0] addr, input logic [31:0] data, input bit refused = 0);
@@ -233,11 +261,18 @@ module apb_regs_env #(
       first = 1'b0;
       maint_done <= now;
       @(posedge clk);
-      maint_done <= '0;
       mem_wr_err <= '0;
       left &= ~now;
-      repeat ($urandom % 3) @(posedge clk);
+
+      // Clear the done pulses only in a gap cycle or at the end. A clear
+      // followed by the next pulses in the same time step loses the pulses
+      // in Verilator.
+      repeat ($urandom % 3) begin
+        maint_done <= '0;
+        @(posedge clk);
+      end
     end
+    maint_done <= '0;
   endtask
 
   initial begin
@@ -248,11 +283,6 @@ module apb_regs_env #(
     errors = 0;
     finished = 1'b0;
     starts = 0;
-    psel = 1'b0;
-    penable = 1'b0;
-    pwrite = 1'b0;
-    paddr = '0;
-    pwdata = '0;
     mem_wr_err = '0;
     maint_done = '0;
     wait (!rst);
