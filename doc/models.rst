@@ -203,26 +203,28 @@ reports it.
 Results
 -------
 
-The counts and times below were measured by ``make model`` on two threads,
-with two runs at a time, on a machine heavily loaded by other jobs. The
-pipeline runs took 24 s and 25 s in an earlier measurement on a quieter
-machine. The whole of ``make model`` took 474 s. The message model spends
-about half of its time in the liveness check.
+The counts and times below were measured by ``make model`` on the release
+RTL's models, on two threads with two runs at a time, while a synthesis run
+shared the machine. The whole of ``make model`` took 209 s.
 
 ==============================================  ============  ========
 Run                                             States        Time (s)
 ==============================================  ============  ========
-Message model, inclusive                        116,943       25
-Message model, non-inclusive                    299,157       51
-Message model with I/O, inclusive               88,955        11
-Message model with I/O, non-inclusive           207,477       20
-Message model with maintenance, inclusive       45,935        4
-Message model with maintenance, non-inclusive   103,221       5
-Credit model, inclusive                         620,502       47
-Credit model, non-inclusive                     547,346       56
-Pipeline model, inclusive                       375,820       155
-Pipeline model, non-inclusive                   342,500       152
+Message model, inclusive                        116,943       4.4
+Message model, non-inclusive                    300,083       13.2
+Message model with I/O, inclusive               88,955        1.8
+Message model with I/O, non-inclusive           208,795       5.6
+Message model with maintenance, inclusive       45,935        0.9
+Message model with maintenance, non-inclusive   104,223       4.8
+Credit model, inclusive                         620,502       12.2
+Credit model, non-inclusive                     547,346       10.5
+Pipeline model, inclusive                       375,820       25.9
+Pipeline model, non-inclusive                   342,500       38.1
 ==============================================  ============  ========
+
+In the non-inclusive message model a filter victim's dirty data waits in the
+writeback buffer entry until its home step, as in the RTL, which adds about a
+thousand states to each non-inclusive run.
 
 ``make -C model old`` replays every superseded rule and expects the models to
 fail. Each of its twelve runs failed as expected, in 311 s in all, and each
