@@ -248,6 +248,11 @@ The bound checkers check the same promises in simulation where they can
 Results
 -------
 
+On the release RTL ``make formal`` ran all 37 tasks, two at a time beside a
+synthesis run, and every one passed in 5 min 14 s in all. The longest was
+the I/O read order proof at 95.0 s. The table below comes from an earlier
+run of each task on its own.
+
 We ran every task on its own, one task at a time, with ``report.sh`` as the
 make runs it, on the current RTL. An ``smtbmc`` prove task runs its
 base case and its induction side by side, so no more than two solvers ran at
