@@ -1270,69 +1270,44 @@ Flop budget
 -----------
 
 The tables give the flops of each unit as measured by ``make synth`` on the
-RTL of commit 2019d4f, in both builds. Synthesis keeps each slice whole, and
-the report assigns every flop to a unit by its instance path (the patterns are
+release RTL, in both builds. Synthesis keeps each slice whole, and the
+report assigns every flop to a unit by its instance path (the patterns are
 in ``syn/units.tsv``), so the units add up to the design's total. All eight
-slices have the same counts. The specification's limit is 8,000 flops a slice.
-The macro counts of the same runs match the SRAM table above.
-
-The I/O home side, maintenance, the memory-side buffer ports and the fabric's
-shorter FIFOs came later. A ``make synth`` run on the current RTL gave
-7,999 flops a slice in the non-inclusive build: tracker 4,729 (the victim
-lines now keep only the bits above the set index), memory handler 889 (with
-the maintenance fence), data array 767, tag pipeline 724, snoop filter 446,
-coherence engine 261, data buffer 89, maintenance walker 79 and replacement
-15. The fabric came to 14,211 flops and the I/O bridge to 3,561. Moving the
-tag initialization into the write stage's registers then saved nine flops a
-slice, and a run of one slice gave 7,990 (non-inclusive) and 7,598
-(inclusive). The late pointer moves of the read-data match added 144 flops
-to the fabric and the registered event bits 32 to the register block.
-
-The ``make synth`` run of this release gives 7,847 flops a slice in the
-non-inclusive build and 7,503 in the inclusive one: tracker 4,728, memory
-handler 882 (its read offer is a flop now, and read completion comes from
-the memory port's registers), data array 767, tag pipeline 651 and 705,
-snoop filter 398, coherence engine 261, maintenance walker 76 (narrower scan
-and pause counters pay for the walk by address), data buffer 69 (the poison
-flags of the outgoing writeback slots, which nothing reads, are removed by
-synthesis) and replacement 15. The RAM wrappers built from one macro row no
-longer keep an output row select, which was one flop per tag and
-replacement column. The fabric has 14,355 flops, the two memory ports 1,771
-each, the I/O bridge 3,560 and the register block 971, for 82,452 flops in
-the inclusive design and 85,204 in the non-inclusive one. The tables below
-keep the earlier run's figures and reasons.
+slices have the same counts. The specification's limit is 8,000 flops a
+slice.
 
 ====================  =========  =============  ===========================================
 Slice unit            Inclusive  Non-inclusive  Large groups and why they are flops
 ====================  =========  =============  ===========================================
-Tracker               4,775      4,775          Line addresses of the 40 entries and slots
-                                                (1,680). A new request compares its line
-                                                with the tail of every list in S1, so all
-                                                40 are read in the same cycle. Wait-queue
-                                                links (480), victim lines of the eight
-                                                writeback slots (336), request fields
-                                                (txid 192, agent 160, way 128) and the
-                                                memory read queue (160).
-Memory handler        859        859            Pending-write list, 16 line bits for each
-                                                of 24 writes (384), and the line address of
-                                                each writeback entry (336). Every read and
-                                                write is compared with all of them at once.
-Tag pipeline          767        713            Line and tag word of each stage from S1 to
-                                                W (about 42 each), the pass arbiter's
-                                                round-robin masks (72) and the row select
-                                                of the 64 tag SRAM wrappers (64). The
-                                                non-inclusive tag word is 12 bits narrower.
-Data array            677        677            Raw read beat with its check bits (288) and
-                                                the corrected beat (256), the registers on
-                                                either side of the SECDED decoder.
-Snoop filter          none       445            Filter way and state of each entry (192),
-                                                the row select of the 48 filter SRAM
-                                                wrappers (48) and the victim writer's tag
-                                                and set (39).
-Coherence engine      261        261            Snoop job queue, four jobs of 61 bits (244).
-Data buffer           53         53             One poison flag per buffer slot (48).
+Tracker               4,728      4,728          Line addresses of the 40 entries and slots.
+                                                A new request compares its line with the
+                                                tail of every list in S1, so all 40 are
+                                                read in the same cycle. Wait-queue links,
+                                                victim lines of the eight writeback slots
+                                                (bits above the set index only), request
+                                                fields and the memory read queue.
+Memory handler        882        882            Pending-write list, 16 line bits for each
+                                                of 24 writes, and the line address of each
+                                                writeback entry. Every read and write is
+                                                compared with all of them at once. The
+                                                maintenance fence marks and the read offer.
+Data array            767        767            Raw read beat with its check bits and the
+                                                corrected beat, the registers on either
+                                                side of the SECDED decoder, and the write
+                                                register.
+Tag pipeline          705        651            Line and tag word of each stage from S1 to
+                                                W and the pass arbiter's round-robin masks.
+                                                The non-inclusive tag word is 12 bits
+                                                narrower.
+Snoop filter          none       398            Filter way and state of each entry and the
+                                                victim writer's tag and set.
+Coherence engine      261        261            Snoop job queue, four jobs of 61 bits.
+Maintenance walker    76         76             Cursor, which the walk by address reuses as a
+                                                line count, and the scan and pause counters.
+Data buffer           69         69             Poison and memory-fill flags of the slots,
+                                                and the read ports' valid and beat flags.
 Replacement           15         15             DRRIP selector and bimodal counter.
-Slice total           7,407      7,798          Limit 8,000
+Slice total           7,503      7,847          Limit 8,000
 ====================  =========  =============  ===========================================
 
 Outside the slices the counts are the same in both builds.
@@ -1340,21 +1315,18 @@ Outside the slices the counts are the same in both builds.
 ====================  =======  ===================================================
 Unit                  Flops    Large groups and why they are flops
 ====================  =======  ===================================================
-Fabric                20,183   Ingress FIFOs of the nine agents, four slots per
-                               class as their credits require: data (9,604),
-                               requests (2,000), responses (760) and snoop
-                               responses (448). Output registers for read data,
-                               one per destination (2,463), and for write data
-                               (2,136) and requests (456), one per slice.
-Memory port (each)    2,292    Two-entry R queue (1,040) and W queue (1,024) of
-                               whole 512-bit beats, so that the AXI outputs come
-                               from flops.
-I/O bridge            3,492    Line addresses of the 16 write slots (672), the read
-                               burst FIFO (528), and the half line being gathered
-                               and the line being merged (256 each).
-APB register block    775      Eight 32-bit event counters (256) and the ECC error
-                               logs (360).
-Whole design          88,290   Inclusive; 91,418 non-inclusive
+Fabric                14,355   Ingress FIFOs of the nine agents, sized by their
+                               credits, output registers for read data, one per
+                               destination, and for write data and requests,
+                               one per slice, and the read-data match pointers.
+Memory port (each)    1,771    R and W queues of whole 512-bit beats, so that the
+                               AXI outputs come from flops.
+I/O bridge            3,527    Line addresses of the 16 write slots, the read
+                               burst queue of 15 entries, and the half line being
+                               gathered and the line being merged.
+APB register block    971      Eight 32-bit event counters with their registered
+                               event bits, and the ECC error logs.
+Whole design          82,419   Inclusive; 85,171 non-inclusive
 ====================  =======  ===================================================
 
 The timing of the same runs is described in the layout description

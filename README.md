@@ -151,8 +151,8 @@ runs each step.
 | Metadata per LLC line, inclusive | 56 bits | 45 bits | by construction (doc/design.rst) |
 | Metadata per filter entry, non-inclusive | 44 bits | 42 bits | by construction (doc/design.rst) |
 | Flops per slice | under 8,000 | 7,503 inclusive, 7,847 non-inclusive | `make synth` |
-| Full design at 2.5 ns, slow corner, before buffering | no negative slack | worst slack -760.9 ps inclusive, -408.7 ps non-inclusive (missed) | `make synth` |
-| Full design at 2.5 ns, slow corner, after fan-out repair | no negative slack | worst slack -362.2 ps inclusive, -275.4 ps non-inclusive (missed) | `make synth` |
+| Full design at 2.5 ns, slow corner, before buffering | no negative slack | worst slack -463.3 ps inclusive, -618.0 ps non-inclusive (missed) | `make synth` |
+| Full design at 2.5 ns, slow corner, after fan-out repair | no negative slack | worst slack -310.7 ps inclusive, -265.7 ps non-inclusive (missed) | `make synth` |
 | One slice at `SET_W = 5`, 2.5 ns, WC and BC corners | no negative slack | inclusive: setup +135.1 ps WC, hold +0.7 ps BC worst; non-inclusive: setup +66.7 ps WC, hold +7.7 ps BC worst; both routed with no DRC violation, proved equal to the RTL and leaving reset with every control output known | `make pnr PNR_BUILD=inc`, `make pnr PNR_BUILD=noninc` (doc/layout.rst) |
 | Top-level tests on a synthesized netlist of the top at `SET_W = 5` | pass | t_smoke, t_hit_latency (15 cycles) and one t_random_shared seed pass in both builds | `make gate-test` (doc/layout.rst) |
 
@@ -168,24 +168,23 @@ reason.
   would need the entry's one writeback buffer entry. In the dirty stream test
   this is about 7% of filter victims.
 - Timing at 2.5 ns is not met. On this RTL `make synth` gives a worst slack
-  of -760.9 ps inclusive and -408.7 ps non-inclusive before buffering
-  (-362.2 and -275.4 ps after fan-out repair). The worst path by unit,
-  inclusive and non-inclusive before buffering, is: the tracker, from one
-  entry's state to another's through the line compare and wake logic
-  (-760.9, -408.7 ps, logic depth 40 and 36); the tag pipeline, from the
-  first SRAM stage's line into the pass arbiter (-346.9, -295.4 ps); the
-  coherence engine's snoop job register (-156.6 ps inclusive); the
-  maintenance walker's cursor from the tag pipeline's second stage
-  (-143.3 ps inclusive); the read-data match's busy flags (-140.6 ps
-  inclusive), which the plan keeps as its one stated timing exception;
-  the replacement selector (-155.3 ps non-inclusive); and the memory
-  handler's writeback lines (-52.0 ps non-inclusive). The memory response
-  path (-1,216 ps before), the event counters, the tag macros' write
-  pins and the match's grant masks now meet timing. Registering the
-  match's grant needs the tracker to hold its request a cycle longer and
-  costs a hit-path cycle, and was not done. The tracker's paths were
-  worked on in earlier releases and again here (the free-entry search is
-  now one-hot), and are listed with the figures above.
+  of -463.3 ps inclusive and -618.0 ps non-inclusive before buffering
+  (-310.7 and -265.7 ps after fan-out repair). The worst path by unit,
+  inclusive and non-inclusive before buffering, is: the tracker, from the
+  write stage's entry number or one entry's state into another entry's
+  queue position or state through the line compare and wake logic (-463.3,
+  -618.0 ps, logic depth 38 and 43); the tag pipeline, from the second SRAM
+  stage's line into the pass arbiter (-299.7, -396.6 ps); the maintenance
+  walker's cursor from the same line (-98.9 ps non-inclusive); and the
+  read-data match (-50.5, -74.6 ps), which the plan keeps as its one stated
+  timing exception. The coherence engine, replacement selector and memory
+  handler now meet timing before buffering. Registering the match's grant
+  needs the tracker to hold its request a cycle longer and costs a hit-path
+  cycle, and was not done. The tracker's paths were worked on in three
+  earlier rounds and are listed with the figures above. The non-inclusive
+  tracker path is 209 ps worse than in the previous measurement
+  (-408.7 ps), taken before the held completion pass and the home pass
+  were added. Which of the two lengthened it was not isolated.
 - At 32 sets the snoop filter is built from flops, so `make pnr` places no
   filter macro of the full size. The layout passes at 2.5 ns while the full
   design does not, because the slice's ports are timed against fixed
