@@ -208,77 +208,63 @@ path. It also counts the flops of each unit (design description, "Flop
 budget") and fails if a slice reaches 8,000. A missing report, section or
 line that it cannot read fails the target.
 
-Measured by ``make synth`` on the RTL of commit 2019d4f, first run:
+Measured by ``make synth`` on the release RTL, two runs at a time beside
+other jobs:
 
 =================================  ===============  ===============
 Figure                             Inclusive        Non-inclusive
 =================================  ===============  ===============
-Worst slack                        -1,470.3 ps      -1,491.2 ps
-Worst slack after fan-out repair   -1,691.3 ps      -1,684.4 ps
-Total negative slack               -14,121,447 ps   -11,299,416 ps
-Failing endpoints                  35,999           16,262
-Flops per slice                    7,407            7,798
-Flops in the design                88,290           91,418
-Run time on a loaded machine       42 minutes       38 minutes
+Worst slack                        -463.3 ps        -618.0 ps
+Total negative slack               -343,432 ps      -590,310 ps
+Failing endpoints                  2,725            3,655
+Worst slack after fan-out repair   -310.7 ps        -265.7 ps
+Total negative slack after repair  -121,816 ps      -142,539 ps
+Synthesis' estimate of the layout  +74.2 ps         +42.3 ps
+Flops per slice                    7,503            7,847
+Flops in the design                82,419           85,171
+Run time, first and repair run     354 s, 281 s     433 s, 329 s
 =================================  ===============  ===============
 
-The clock is not met in either build. Most of the negative slack is in the
-data array, whose write command registers and SECDED encoder drive the data
-and check macros of all four banks without buffers. The worst stage is one full
-adder cell that drives the write data pin of 16 check macros (87 fF), which
-takes 2.7 ns on its own, so these paths are bound by load. The tag pipeline's
-line compares in S1 and S2 feed the bank reservations in the same cycle
-through 51 to 56 cells, and the tracker's entry state and queue positions are
-updated from the write stage's entry number or the fabric's snoop response
-register through 35 to 41 cells. Those paths are bound by logic depth. The
-following table gives the worst endpoint of each failing unit.
+The clock is not met in either build, and every late path is bound by logic
+depth. The tracker's entry state and queue positions are updated from the
+write stage's entry number, or from another entry's state, through the line
+compare and the wake logic in 38 to 43 cells. The tag pipeline's second SRAM
+stage line feeds the pass arbiter in the same cycle through 37 to 38 cells.
+Buffering shortens both but leaves them late. The following table gives the
+worst endpoint of each unit with a failing endpoint in the first run.
 
 ==================  ===========  ===============  =====================================
 Unit                Inclusive    Non-inclusive    Worst path (start to end)
 ==================  ===========  ===============  =====================================
-Data array          -1,470.3 ps  -1,491.2 ps      ``wr_a_beat_reg`` to the check macros'
-                                                  write data
-Tag pipeline        -474.1 ps    -430.5 ps        ``s1_line_reg`` or ``s2_line_reg`` to
-                                                  ``u_arb.bank_res_reg``
-Tracker             -291.1 ps    -503.2 ps        ``u_tag_pipe.w_id_reg`` to
-                                                  ``u_entry.pos_reg`` (inclusive), the
-                                                  fabric's ``u_srsp_up.flit_reg`` to
-                                                  ``u_entry.state_reg`` (non-inclusive)
-Memory handler      +34.3 ps     -300.7 ps        ``u_read_queue.rd_ptr_reg`` to
-                                                  ``rd_count_reg``
-Fabric              +4.7 ps      -42.3 ps         a tracker entry's ``commit_pend_reg``
+Tracker             -463.3 ps    -618.0 ps        ``u_tag_pipe.w_id_reg`` to
+                                                  ``u_entry.pos_reg`` (inclusive), one
+                                                  entry's ``state_reg`` to another's
+                                                  (non-inclusive)
+Tag pipeline        -299.7 ps    -396.6 ps        ``s2_line_reg`` to ``s1_id_reg``
+Maintenance walker  +80.2 ps     -98.9 ps         ``u_tag_pipe.s2_line_reg`` to
+                                                  ``cursor_set_reg``
+Fabric              -50.5 ps     -74.6 ps         a tracker entry's ``commit_pend_reg``
                                                   to ``u_drsp_down.credit_reg``
-Replacement         +416.2 ps    -16.4 ps         ``u_tag_pipe.d_cand_reg`` to
-                                                  ``u_repl.selector_reg``
+                                                  (inclusive), the data array's
+                                                  ``rd_d_slot_reg`` to the read-data
+                                                  match's ``go_agent_reg``
+                                                  (non-inclusive)
 ==================  ===========  ===============  =====================================
 
-The inclusive build's second run, with fan-out repair, gives a worst slack
-of -1,691.3 ps and a total negative slack of -15,965,580 ps. Buffering helps
-the paths between registers, but the tag pipeline's reservation update
-(-232.2 ps) and the tracker's queue positions (-189.6 ps after 43 cells) stay
-late, which confirms that they are bound by logic depth. Every other unit
-gains. The nets into macro pins get worse instead. The data array
-ends at -1,691.3 ps, and the tag pipeline's worst becomes its initialization
-counter, which drives the write data of all 64 tag macros (-323.0 ps, 21,901
-failing endpoints). Synthesis leaves those nets over the transition limit, so
-they need a register or a split driver in the RTL, or buffering in layout.
-The non-inclusive build's repair run behaves the same way (-1,684.4 ps,
-with the tag pipeline at -346.2 ps, the tracker at -240.9 ps, the memory
-handler at -123.2 ps and the fabric at -14.6 ps still late).
-
-The I/O bridge (+205.0 ps and +144.1 ps), the snoop filter, the coherence
-engine, the data buffer, the memory ports and the register block have no
-failing endpoint. Synthesis' own estimate of the layout, which counts the
-buffers left to layout and the clock tree, puts the worst path at +101.7 ps
-(inclusive) and +84.5 ps (non-inclusive), in the tag pipeline's reservation
-update.
+The data array, whose write data once drove the check macros of all four
+banks from one cell, the memory handler, the replacement selector, the
+coherence engine, the snoop filter, the data buffer, the memory ports, the
+I/O bridge and the register block have no failing endpoint. Synthesis' own
+estimate of the layout, which counts the buffers left to layout and the clock
+tree, puts the worst path at +74.2 ps (inclusive) and +42.3 ps
+(non-inclusive).
 
 What was not run
 ----------------
 
-* No top-level test passes on a synthesized netlist. The RTL does not keep
-  the nets that the commit monitor reads, and the testbench's initialization
-  check assumes 1,024 sets (see above).
+* ``make gate-test`` and ``make pnr`` were not run on the release RTL. Their
+  figures in the README come from the RTL before the last fixes (the held
+  completion pass, the I/O read limit and the non-inclusive home pass).
 * The snoop filter's columns are flops at ``SET_W = 5``, so no layout run
   places the filter's macros of the full size.
 * Only slice 0 is laid out. The other slices differ in ``SLICE_ID`` alone.

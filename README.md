@@ -153,8 +153,8 @@ runs each step.
 | Flops per slice | under 8,000 | 7,503 inclusive, 7,847 non-inclusive | `make synth` |
 | Full design at 2.5 ns, slow corner, before buffering | no negative slack | worst slack -463.3 ps inclusive, -618.0 ps non-inclusive (missed) | `make synth` |
 | Full design at 2.5 ns, slow corner, after fan-out repair | no negative slack | worst slack -310.7 ps inclusive, -265.7 ps non-inclusive (missed) | `make synth` |
-| One slice at `SET_W = 5`, 2.5 ns, WC and BC corners | no negative slack | inclusive: setup +135.1 ps WC, hold +0.7 ps BC worst; non-inclusive: setup +66.7 ps WC, hold +7.7 ps BC worst; both routed with no DRC violation, proved equal to the RTL and leaving reset with every control output known | `make pnr PNR_BUILD=inc`, `make pnr PNR_BUILD=noninc` (doc/layout.rst) |
-| Top-level tests on a synthesized netlist of the top at `SET_W = 5` | pass | t_smoke, t_hit_latency (15 cycles) and one t_random_shared seed pass in both builds | `make gate-test` (doc/layout.rst) |
+| One slice at `SET_W = 5`, 2.5 ns, WC and BC corners | no negative slack | inclusive: setup +135.1 ps WC, hold +0.7 ps BC worst; non-inclusive: setup +66.7 ps WC, hold +7.7 ps BC worst; both routed with no DRC violation, proved equal to the RTL and leaving reset with every control output known (not rerun on this RTL, see known issues) | `make pnr PNR_BUILD=inc`, `make pnr PNR_BUILD=noninc` (doc/layout.rst) |
+| Top-level tests on a synthesized netlist of the top at `SET_W = 5` | pass | t_smoke, t_hit_latency (15 cycles) and one t_random_shared seed pass in both builds (not rerun on this RTL) | `make gate-test` (doc/layout.rst) |
 
 ## Known issues
 
