@@ -33,6 +33,21 @@ AXI4 slave, and software over APB. One clock near 400 MHz runs everything.
      AXI4 memory port 0          AXI4 memory port 1
 ```
 
+## Release 1.0
+
+This is release 1.0 of the block. Both builds implement everything the
+specification (`doc/interface.rst`) describes: the inclusive build keeps
+presence in the LLC tags, and the non-inclusive build keeps it in a snoop
+filter of 1,024 sets of 12 ways per slice, so that the LLC may drop lines
+the cores still hold. The ports and parameters are the same in both and are
+listed below. Every figure in the results table names the make target that
+measured it, and each was measured on this RTL unless its row says
+otherwise. What does not work, what misses its target and what was not run
+on this RTL is listed under Known issues: the clock at 2.5 ns is missed in
+synthesis by 311 ps (inclusive) and 266 ps (non-inclusive) after fan-out
+repair, and the layout and netlist tests were last run on the RTL before
+this release's final fixes.
+
 ## Features
 
 - Eight slices selected by an XOR fold of PA[47:6], 1,024 sets of 16 ways
