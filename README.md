@@ -217,8 +217,6 @@ reason.
 - `make coverage` and `make regress` were not run on this RTL. Coverage was
   last measured before the snoop filter was connected (98.8% of lines and
   99.3% of branches).
-- The commit hook cannot show park reasons or writeback-buffer occupancy, so
-  three cover points of the test plan are measured by near-equivalents.
 - Models: the message model runs the I/O bridge and maintenance only with
   two cores, each in a run of its own, and checks one clean or flush
   transaction on the line rather than the walk. The credit model has two
