@@ -2586,6 +2586,7 @@ module tb_top #(
   `include "tb_tests_closure.svh"
   `include "tb_tests_mutant.svh"
   `include "tb_tests_stress.svh"
+  `include "tb_tests_cover.svh"
 
   // Test selection
 
@@ -2700,6 +2701,7 @@ module tb_top #(
       "t_io_cancel_victim":    t_io_cancel_victim();
       "t_slice_full":          t_slice_full();
       "t_slice_full_maint":    t_slice_full_maint();
+      "t_cover_noninc":        t_cover_noninc();
       default:              $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();
