@@ -9,14 +9,12 @@
   longint cover_upgrade_comps;
   longint cover_io_waits;
 
-  // Commits of the given kinds on the given lines, from one point of the log on
-  function automatic longint commits_on(longint lines[$], int first, int txn_a, int txn_b = -1);
+  // Commits of one kind on the given lines, from one point of the log on
+  function automatic longint commits_on(longint lines[$], int first, int txn);
     longint count;
     count = 0;
-    for (int i = first; i < commit_log.size(); i++) begin
-      if (commit_log[i].txn != txn_a && commit_log[i].txn != txn_b) continue;
-      if (line_in(commit_log[i].line, lines, 0)) count++;
-    end
+    for (int i = first; i < commit_log.size(); i++)
+      if (commit_log[i].txn == txn && line_in(commit_log[i].line, lines, 0)) count++;
     return count;
   endfunction
 
