@@ -157,7 +157,7 @@ runs each step.
 | Uniform random read hits, eight cores, share of port bandwidth | 80% | 93.6%, both builds | `make test` (t_uniform_hits) |
 | Uniform hits while a whole-cache clean runs | 80% | 93.0% inclusive, 93.2% non-inclusive | `make test` (t_maint_uniform_hits) |
 | Streaming misses, clean victims, share of both memory ports | 85% | 95.8%, both builds | `make test` (t_stream_clean) |
-| Streaming misses, dirty victims | 85% | 91.2% inclusive, 87.4% non-inclusive | `make test` (t_stream_dirty) |
+| Streaming misses, dirty victims | 85% | 91.2% inclusive, 87.5% non-inclusive | `make test` (t_stream_dirty) |
 | Uniform hits with every clean eviction noisy | 80% | 83.0%, both builds | `make test` (t_compack_class) |
 | I/O reads, stream of full-line bursts, bytes per cycle | none set | 8.00 (25.0% of the port), both builds | `make test` (t_io_bandwidth) |
 | I/O writes, stream of full-line bursts, bytes per cycle | none set | 13.07 (40.8% of the port), both builds | `make test` (t_io_bandwidth) |
