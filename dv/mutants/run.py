@@ -95,18 +95,24 @@ def main():
             return row, "line gone", None
         return row, attempt(copy / "tree", copy, tests[name], args.timeout), number
 
+    # A survivor named under the README's known issues is reported, not failed,
+    # like a known failing test
+    known = run_tests.known_issues(root / "README.md")
     failed = 0
     counts = {}
     with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs)) as pool:
         results = list(pool.map(one, rows))
     with open(workdir / "report.tsv", "w") as report:
         for row, outcome, number in results:
-            excused = outcome == "survived" and row["status"].startswith(("equivalent", "waived"))
+            excused = outcome == "survived" and (
+                row["status"].startswith(("equivalent", "waived")) or row["id"] in known)
             failed += outcome != "killed" and not excused
             counts[outcome] = counts.get(outcome, 0) + 1
             where = f"{row['file']}:{number or row['line']}"
             print(f"{row['id']}  {outcome:12} {row['test']:20} {where} ({row['operator']})"
                   + (f"  [{row['status']}]" if excused else ""))
+            if outcome == "killed" and row["id"] in known:
+                print(f"{row['id']} is killed but is listed under Known issues: remove it from the list")
             report.write(f"{row['id']}\t{outcome}\t{where}\n")
     print(", ".join(f"{count} {outcome}" for outcome, count in sorted(counts.items())))
     return 1 if failed else 0
