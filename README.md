@@ -207,9 +207,8 @@ reason.
 - `make gate-test` runs without the bound checkers, whose modules are gone
   from the netlist.
 - `M054` (coherence engine, the commit flag of an Upgrade granted E to a
-  core that alone holds the line, inclusive build) survives `tb_tracker`,
-  `t_random_shared`, `t_random_private`, `t_backinv_upgrade` and
-  `t_cover_noninc`. It was drawn in this release with M051 to M053, which
+  core that alone holds the line, inclusive build) survives tb_tracker,
+  t_random_shared, t_random_private, t_backinv_upgrade and t_cover_noninc. It was drawn in this release with M051 to M053, which
   are killed. No test was written for it and no equivalence proof was tried.
   The mutant runner reports a survivor listed here without failing.
 - Five mutant rows are proved equivalent rather than killed, one more than
