@@ -23,8 +23,7 @@ Running it
 The benches are compiled at ``-O1`` in 48 output groups, except the
 testbench module's own C++ class (about 40 MB for ``tb_top``), which is
 compiled at ``-O0`` because it takes most of the build time at ``-O1`` and
-little of the run time. The C reference model is compiled as C++ here, so
-the builds pass ``-fpermissive`` for its uncast ``calloc`` results. The two
+little of the run time. The C reference model is compiled as C++ here. The two
 ``tb_top`` builds share the jobs, and the unit builds and all tests then use
 them all. Use ``--jobs 3`` or ``--jobs 4`` on a shared machine.
 
@@ -68,15 +67,20 @@ counted and excluded where it lives.
 Results
 -------
 
-The table below was measured on the RTL of commit ``a53dade`` with the
-testbench of branch ``cover`` at ``64f8c40``. Other RTL changes may land
-after it, so the figures will move a little. Every test of the suite was run
-except the known issue ``t_backinv_fill_way/noninc``. All 147 top-level runs
-and nine of the ten unit tests passed. ``tb_apb_regs`` fails in Verilator
-at its first back-to-back APB access (``PENABLE without PSEL``), while it
-passes in the simulator, so its data is missing here and the register block
-is measured by the top-level tests alone. The data of ``tb_data_array`` comes
-from a rebuild after its RAM flip case was added.
+The table below was measured on the RTL of the previous release with this
+release's cover module, before the non-inclusive home pass, the held
+completion pass and the I/O read limit changed the RTL. A run on the release
+RTL was started and stopped after 38 minutes of building, for time, so the
+release RTL has no coverage figures yet. The run below ran every test of the
+suite then, except the known issue ``t_backinv_fill_way/noninc``. All 147
+top-level runs and nine of the ten unit tests passed. ``tb_apb_regs`` failed
+in Verilator at its first back-to-back APB access (``PENABLE without
+PSEL``), so its data is missing here and the register block is measured by
+the top-level tests alone. Its driver now writes each bus signal once a
+cycle and passes in Verilator too. ``t_cover_noninc`` was added afterwards
+to reach ``c_park_snpq``, the one cover point this run missed, and has not
+been measured. The data of ``tb_data_array`` comes from a rebuild after its
+RAM flip case was added.
 
 ===============================  =================  =================  ========
 Unit                             Lines              Branches           Excluded

@@ -8,7 +8,7 @@ one, and rows 18 to 21 from the review of the closure changes (a parallel
 memory read beside a filter victim's back-invalidation, range walks by
 address, a guaranteed scan share and the timing rule at unit crossings).
 Rows 22 and later are faults that tests, runs and proofs found in the
-design itself. A test named here is a ``make test`` case. Model runs
+design itself, and gaps in its verification. A test named here is a ``make test`` case. Model runs
 are ``make model`` runs, and the superseded rule that each one replays is
 listed in the models document.
 
@@ -368,3 +368,23 @@ listed in the models document.
        the victim's data held for its home step, each with the superseded
        rule kept as a replay.
      - ``make model`` (both builds), ``make -C model old``
+   * - 38
+     - Coverage was last measured before the snoop filter was connected,
+       only the totals failed the run, and three cover points of the test
+       plan were measured by near-equivalents because the commit hook cannot
+       see park reasons or writeback buffer occupancy.
+     - check that cannot run
+     - The coverage run fails on any RTL file under 90% of its lines or
+       branches. The cover module reads the tracker's park reason and the
+       memory handler's free writeback entries through the bind. The
+       register block's unit test drives its bus race-free, so it runs in
+       Verilator, and ``t_cover_noninc`` reaches the snoop-queue park.
+     - ``make coverage`` (not completed on the release RTL, README known
+       issues)
+   * - 39
+     - The random regression had not been run on the final RTL.
+     - check that cannot run
+     - ``make regress`` runs three random tests on 50 seeds of 100,000
+       cycles in both builds.
+     - ``make regress`` (185 of 300 runs made on the release RTL, all
+       passed)

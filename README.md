@@ -163,6 +163,10 @@ runs each step.
 | I/O writes, stream of full-line bursts, bytes per cycle | none set | 13.07 (40.8% of the port), both builds | `make test` (t_io_bandwidth) |
 | Whole-cache flush under saturating core and I/O traffic, cycles | the specification's walk bound (17.2 M inclusive, 30.7 M non-inclusive in the test) | 64,893 inclusive, 114,593 non-inclusive | `make test` (t_maint_flush_saturated) |
 | One-line range flush, cycles | none set | 108 inclusive, 73 non-inclusive | `make test` (t_maint_range_addr) |
+| Random regression, three tests, 50 seeds of 100,000 cycles in each build | every run passes | 185 of 300 runs made, all passed (stopped for time, see known issues) | `make regress` |
+| Proofs | every task decides and passes | 37 of 37 pass | `make formal` |
+| Protocol, credit and pipeline models | every run passes | 10 of 10 runs pass | `make model` |
+| Line and branch coverage of each RTL file | 90% | not measured on this RTL (see known issues) | `make coverage` |
 | Metadata per LLC line, inclusive | 56 bits | 45 bits | by construction (doc/design.rst) |
 | Metadata per filter entry, non-inclusive | 44 bits | 42 bits | by construction (doc/design.rst) |
 | Flops per slice | under 8,000 | 7,503 inclusive, 7,847 non-inclusive | `make synth` |
@@ -219,9 +223,17 @@ reason.
   `make -C formal equiv`. No row is waived on reasoning alone.
 - `make formal` as a whole is not in CI. `make formal-quick` in CI runs the
   28 tasks that decide in seconds, three mutant proofs among them.
-- `make coverage` and `make regress` were not run on this RTL. Coverage was
-  last measured before the snoop filter was connected (98.8% of lines and
-  99.3% of branches).
+- `make coverage` was not completed on this RTL: its run was stopped after
+  38 minutes of building, for time. On the previous release's RTL with this
+  release's cover points every RTL file reached 90% of its lines and of its
+  branches (99.5% and 99.6% in all) and 45 of the 46 cover points were hit,
+  all but the snoop-queue park, which t_cover_noninc was then written to
+  reach (doc/coverage.rst). That run lacks the register block's unit test,
+  which failed in Verilator then and passes now.
+- `make regress` was started on this RTL and stopped for time after 185 of
+  its 300 runs, every one of which passed: t_random_private 50 seeds in
+  each build, t_random_shared 50 inclusive and 35 non-inclusive, and no
+  t_random_io seed. The remaining 115 runs were not made.
 - Models: the message model runs the I/O bridge and maintenance only with
   two cores, each in a run of its own, and checks one clean or flush
   transaction on the line rather than the walk. The credit model has two
