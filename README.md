@@ -45,8 +45,9 @@ measured it, and each was measured on this RTL unless its row says
 otherwise. What does not work, what misses its target and what was not run
 on this RTL is listed under Known issues: the clock at 2.5 ns is missed in
 synthesis by 311 ps (inclusive) and 266 ps (non-inclusive) after fan-out
-repair, and the layout and netlist tests were last run on the RTL before
-this release's final fixes.
+repair, the layout and netlist tests were last run on the RTL before
+this release's final fixes, the coverage run did not finish on this RTL,
+and the random regression made 185 of its 300 runs (all passed).
 
 ## Features
 
