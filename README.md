@@ -231,6 +231,9 @@ reason.
   all but the snoop-queue park, which t_cover_noninc was then written to
   reach (doc/coverage.rst). That run lacks the register block's unit test,
   which failed in Verilator then and passes now.
+- `make pnr` and `make gate-test` were not rerun on this RTL. Their figures
+  come from the RTL before this release's last fixes (the held completion
+  pass, the I/O read limit and the non-inclusive home pass).
 - `make regress` was started on this RTL and stopped for time after 185 of
   its 300 runs, every one of which passed: t_random_private 50 seeds in
   each build, t_random_shared 50 inclusive and 35 non-inclusive, and no
