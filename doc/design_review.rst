@@ -386,5 +386,4 @@ listed in the models document.
      - check that cannot run
      - ``make regress`` runs three random tests on 50 seeds of 100,000
        cycles in both builds.
-     - ``make regress`` (185 of 300 runs made on the release RTL, all
-       passed)
+     - ``make regress`` (all 300 runs pass on the release RTL)

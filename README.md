@@ -46,8 +46,8 @@ otherwise. What does not work, what misses its target and what was not run
 on this RTL is listed under Known issues: the clock at 2.5 ns is missed in
 synthesis by 311 ps (inclusive) and 266 ps (non-inclusive) after fan-out
 repair, the layout and netlist tests were last run on the RTL before
-this release's final fixes, the coverage run did not finish on this RTL,
-and the random regression made 185 of its 300 runs (all passed).
+this release's final fixes, and the coverage run did not finish on this
+RTL.
 
 ## Features
 
@@ -164,7 +164,7 @@ runs each step.
 | I/O writes, stream of full-line bursts, bytes per cycle | none set | 13.07 (40.8% of the port), both builds | `make test` (t_io_bandwidth) |
 | Whole-cache flush under saturating core and I/O traffic, cycles | the specification's walk bound (17.2 M inclusive, 30.7 M non-inclusive in the test) | 64,893 inclusive, 114,593 non-inclusive | `make test` (t_maint_flush_saturated) |
 | One-line range flush, cycles | none set | 108 inclusive, 73 non-inclusive | `make test` (t_maint_range_addr) |
-| Random regression, three tests, 50 seeds of 100,000 cycles in each build | every run passes | 185 of 300 runs made, all passed (stopped for time, see known issues) | `make regress` |
+| Random regression, three tests, 50 seeds of 100,000 cycles in each build | every run passes | 300 of 300 pass, in two parts (see known issues) | `make regress` |
 | Proofs | every task decides and passes | 37 of 37 pass | `make formal` |
 | Protocol, credit and pipeline models | every run passes | 10 of 10 runs pass | `make model` |
 | Line and branch coverage of each RTL file | 90% | not measured on this RTL (see known issues) | `make coverage` |
@@ -234,10 +234,10 @@ reason.
 - `make pnr` and `make gate-test` were not rerun on this RTL. Their figures
   come from the RTL before this release's last fixes (the held completion
   pass, the I/O read limit and the non-inclusive home pass).
-- `make regress` was started on this RTL and stopped for time after 185 of
-  its 300 runs, every one of which passed: t_random_private 50 seeds in
-  each build, t_random_shared 50 inclusive and 35 non-inclusive, and no
-  t_random_io seed. The remaining 115 runs were not made.
+- `make regress` ran in two parts on this RTL: the make target was stopped
+  for time after 185 of its 300 runs, and the other 115 (t_random_shared
+  non-inclusive seeds 1036 to 1050 and every t_random_io seed) were run by
+  the same test runner from the same list lines. All 300 passed.
 - Models: the message model runs the I/O bridge and maintenance only with
   two cores, each in a run of its own, and checks one clean or flush
   transaction on the line rather than the walk. The credit model has two
