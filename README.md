@@ -35,8 +35,9 @@ AXI4 slave, and software over APB. One clock near 400 MHz runs everything.
 
 ## Release 1.0
 
-This is release 1.0 of the block. Both builds implement everything the
-specification (`doc/interface.rst`) describes: the inclusive build keeps
+This is release 1.0 of the block. Both builds implement the transactions,
+ordering rules, registers and ports of the specification
+(`doc/interface.rst`). The inclusive build keeps
 presence in the LLC tags, and the non-inclusive build keeps it in a snoop
 filter of 1,024 sets of 12 ways per slice, so that the LLC may drop lines
 the cores still hold. The ports and parameters are the same in both and are
