@@ -5,7 +5,7 @@
 
 module hyl_fabric_match_fv #(
     parameter CREDIT_W = 6,
-    parameter LATENCY = 3,
+    parameter LATENCY = 2,
     parameter DEST_DEPTH = 4,
     parameter PROGRESS = 0
 ) (

@@ -10,7 +10,7 @@ module hyl_fabric_chk #(
     parameter SRSP_DEPTH = 2,
     parameter UDAT_DEPTH = 2,
     parameter DOWN_CREDIT_W = 6,
-    parameter DDAT_LATENCY = 3
+    parameter DDAT_LATENCY = 2
 ) (
     input logic clk,
     input logic rst,
@@ -63,8 +63,9 @@ module hyl_fabric_chk #(
     input logic [`HYL_NUM_AGENTS-1:0] udat_head_valid,
     input logic [`HYL_NUM_AGENTS*`HYL_SLICE_W-1:0] udat_head_slice,
 
-    // Top-priority diagonal of the read-data match
-    input logic [`HYL_NUM_AGENTS-1:0] ddat_diagonal
+    // Top-priority diagonal and registered grants of the read-data match
+    input logic [`HYL_NUM_AGENTS-1:0] ddat_diagonal,
+    input logic [`HYL_NUM_SLICES*`HYL_NUM_AGENTS-1:0] ddat_grant
 );
 
   localparam NA = `HYL_NUM_AGENTS;
@@ -284,15 +285,18 @@ module hyl_fabric_chk #(
     end
   endgenerate
 
-  // Read-data match and beats
-  logic [NS*NA-1:0] req_history;
+  // Read-data match and beats. A go answers the request of two cycles before.
+  // A go seen with reset is not taken, since the slice is in reset too, so
+  // the properties that follow a line leave it out.
+  logic [NS*NA-1:0] req_history[2];
 
   a_one_diagonal :
   assert property (@(posedge clk) disable iff (rst) $onehot(ddat_diagonal))
   else $error("fabric: read-data match top diagonal %b is not one-hot", ddat_diagonal);
 
   always_ff @(posedge clk) begin
-    req_history <= s_ddat_req;
+    req_history[0] <= s_ddat_req;
+    req_history[1] <= req_history[0];
   end
 
   generate
@@ -316,14 +320,23 @@ module hyl_fabric_chk #(
 
         a_two_beats :
         assert property (@(posedge clk) disable iff (rst)
-            go_here[s] |-> ##(DDAT_LATENCY + 1)
+            go_here[s] && !rst |-> ##(DDAT_LATENCY + 1)
             (m_ddat_valid[d] && beat[`HYL_DDAT_SLICE] == s) ##1
             (m_ddat_valid[d] && beat[`HYL_DDAT_SLICE] == s))
         else $error("fabric: line matched from slice %0d to agent %0d did not arrive whole", s, d);
 
         a_go_requested :
-        assert property (@(posedge clk) disable iff (rst) go_here[s] |-> req_history[s*NA+d])
+        assert property (@(posedge clk) disable iff (rst) go_here[s] |-> req_history[1][s*NA+d])
         else $error("fabric: slice %0d matched to agent %0d without a request", s, d);
+
+        // In the cycle of a go the slice may still ask for the line it takes
+        a_no_stale_grant :
+        assert property (@(posedge clk) disable iff (rst) go_here[s] |=> !ddat_grant[s*NA+d])
+        else $error("fabric: slice %0d granted to agent %0d on the request its go took", s, d);
+
+        a_no_stale_go :
+        assert property (@(posedge clk) disable iff (rst) go_here[s] && !rst |-> ##2 !go_here[s])
+        else $error("fabric: slice %0d matched to agent %0d twice for one request", s, d);
       end
 
       a_grant_onehot :
@@ -359,7 +372,7 @@ module hyl_fabric_chk #(
       // The slice's side of the contract
       a_slice_beats_on_time :
       assert property (@(posedge clk) disable iff (rst)
-          s_ddat_go[s] |-> ##DDAT_LATENCY s_ddat_valid[s] ##1 s_ddat_valid[s])
+          s_ddat_go[s] && !rst |-> ##DDAT_LATENCY s_ddat_valid[s] ##1 s_ddat_valid[s])
       else $error("fabric: slice %0d did not send its two beats on time", s);
 
       a_slice_no_stray_beat :
@@ -425,5 +438,6 @@ bind hyl_fabric hyl_fabric_chk #(
     .srsp_head_slice(srsp_head_slice),
     .udat_head_valid(udat_head_valid),
     .udat_head_slice(udat_head_slice),
-    .ddat_diagonal(u_match.diagonal_reg)
+    .ddat_diagonal(u_match.diagonal_reg),
+    .ddat_grant(u_match.grant_reg)
 );

@@ -12,7 +12,7 @@ module hyl_fabric_fv_chk #(
     parameter URSP_DEPTH = 2,
     parameter SRSP_DEPTH = 2,
     parameter UDAT_DEPTH = 2,
-    parameter DDAT_LATENCY = 3
+    parameter DDAT_LATENCY = 2
 ) (
     input logic clk,
     input logic rst,
@@ -54,8 +54,9 @@ module hyl_fabric_fv_chk #(
   localparam int CLASSES = 4;
   localparam int MAX_W = `HYL_UDAT_W;
 
-  // Longest wait for the read-data match, in cycles from the first request
-  localparam int WAIT_BOUND = 2 * NA + 1;
+  // Longest wait for the read-data go, in cycles from the first request. The
+  // line is taken by its grant two cycles before the go.
+  localparam int WAIT_BOUND = 2 * NA + 2;
 
   typedef logic [MAX_W-1:0] flit_t;
 
@@ -232,9 +233,9 @@ module hyl_fabric_fv_chk #(
       assert property (@(posedge clk) disable iff (rst) (|matched) |-> credits >= 2)
       else $error("fabric: agent %0d matched with %0d data credits", d, $sampled(credits));
 
-      // A wait counts only while the destination, when free to take a line,
-      // has two credits in the match
-      wire short = !(|matched) && (credits < 2);
+      // A wait counts only while the destination will have two credits in
+      // the match in the next cycle, after the line its go takes now
+      wire short = credits - 2 * int'(|matched) + int'(m_ddat_credit[d]) < 2;
 
       for (genvar s = 0; s < NS; s++) begin : g_wait
         int waited;

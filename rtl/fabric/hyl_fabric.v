@@ -11,7 +11,7 @@ module hyl_fabric #(
     parameter SRSP_DEPTH = 2,
     parameter UDAT_DEPTH = 2,
     parameter DOWN_CREDIT_W = 6,
-    parameter DDAT_LATENCY = 3
+    parameter DDAT_LATENCY = 2
 ) (
     input wire clk,
     input wire rst,

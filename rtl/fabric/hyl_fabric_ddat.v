@@ -4,7 +4,7 @@
 // LATENCY cycles after its go, and beat 1 in the next cycle. We delay each go
 // by the same amount to steer the beats, and register them at the destination.
 module hyl_fabric_ddat #(
-    parameter LATENCY = 3
+    parameter LATENCY = 2
 ) (
     input  wire                                    clk,
     input  wire                                    rst,

@@ -1,12 +1,11 @@
 `include "hyl_defs.vh"
 
-// Read data is matched by one iSLIP iteration per two-beat line, and a
-// rotating top-priority diagonal bounds the wait. Diagonal k pairs slice s
-// with destination (s + k) mod 9 and stays on top for two cycles. A requested
-// top pair is matched as soon as its slice and destination are both free, and
-// in the first cycle it keeps them out of iSLIP so that both are free in the
-// second. The match is registered as go, and the slice and destination then
-// sit out one cycle, so their next beats can follow back to back.
+// Read data is matched by one iSLIP iteration per two-beat line, split over
+// two cycles. The grant arbiters run on the slices' requests and register one
+// grant bit per pair, and in the next cycle the accept arbiters pick among the
+// registered grants and register go. A rotating top-priority diagonal bounds
+// the wait: diagonal k pairs slice s with destination (s + k) mod 9 and stays
+// on top for two cycles.
 module hyl_fabric_match #(
     parameter CREDIT_W = 6
 ) (
@@ -25,21 +24,30 @@ module hyl_fabric_match #(
   // There are more agents than slices, so NA diagonals cover every pair
   localparam NUM_DIAGONALS = NA;
 
-  wire [NA*NS-1:0] grant_by_dest;
-  wire [NS*NA-1:0] grant_by_slice;
-  wire [NS*NA-1:0] accept_by_slice;
-  wire [NA*NS-1:0] accept_by_dest;
+  // Grant stage
+  wire [NS*NA-1:0] stale;
+  wire [NS*NA-1:0] pair_req;
   wire [NS*NA-1:0] top_pair;
   wire [NS*NA-1:0] top_match;
   wire [NS*NA-1:0] top_claim;
-  wire [NS*NA-1:0] late_claim;
+  wire [NS-1:0] slice_free;
   wire [NS-1:0] slice_reserved;
-  wire [NS-1:0] slice_late_reserved;
+  wire [NA-1:0] dest_free;
   wire [NA-1:0] dest_reserved;
-  wire [NA-1:0] dest_ok;
-  wire [NA-1:0] dest_ok_next;
+  wire [NA-1:0] credit_ok;
+  wire [NA*NS-1:0] grant_by_dest;
+  wire [NS*NA-1:0] grant_by_slice;
+
+  // Accept stage
+  wire [NS*NA-1:0] grant_live;
+  wire [NS*NA-1:0] accept_by_slice;
+  wire [NA*NS-1:0] accept_by_dest;
+  wire [NA*NS-1:0] live_by_dest;
+  wire [NS-1:0] slice_granted;
+  wire [NA-1:0] dest_granted;
   wire [NA-1:0] accepted;
 
+  reg [NS*NA-1:0] grant_reg;
   reg [NS-1:0] go_reg;
   reg [NS-1:0] go_next;
   reg [NS*`HYL_AGENT_W-1:0] go_agent_reg;
@@ -60,28 +68,62 @@ module hyl_fabric_match #(
   assign s_ddat_go = go_reg;
   assign s_ddat_go_agent = go_agent_reg;
 
+  // Live grants and who they tie up
+  generate
+    for (s = 0; s < NS; s = s + 1) begin : g_live_slice
+      for (d = 0; d < NA; d = d + 1) begin : g_live_dest
+        assign grant_live[s*NA+d]   = grant_reg[s*NA+d] && !go_reg[s] && !dest_busy_reg[d];
+        assign live_by_dest[d*NS+s] = grant_live[s*NA+d];
+      end
+
+      assign slice_granted[s] = |grant_live[s*NA+:NA];
+    end
+
+    for (d = 0; d < NA; d = d + 1) begin : g_live_column
+      assign dest_granted[d] = |live_by_dest[d*NS+:NS];
+    end
+  endgenerate
+
+  // Readiness for the next accept stage. A slice or destination with a live
+  // grant is accepted now and sits out the next accept stage, so it is left
+  // out of this grant stage. A destination also needs two credits in the
+  // next cycle, after the line taken in its busy cycle.
+  generate
+    for (s = 0; s < NS; s = s + 1) begin : g_slice_free
+      assign slice_free[s] = !slice_granted[s];
+    end
+
+    for (d = 0; d < NA; d = d + 1) begin : g_dest_free
+      wire [CREDIT_W-1:0] count = credit_reg[d*CREDIT_W+:CREDIT_W];
+
+      assign credit_ok[d] = dest_busy_reg[d] ?
+          ((count >= 2 * LINE_CREDITS) || (m_ddat_credit[d] && (count == 2 * LINE_CREDITS - 1'b1))) :
+          ((count >= LINE_CREDITS) || (m_ddat_credit[d] && (count == LINE_CREDITS - 1'b1)));
+      assign dest_free[d] = !dest_granted[d] && credit_ok[d];
+    end
+  endgenerate
+
   // Top-priority pairs
   generate
     for (s = 0; s < NS; s = s + 1) begin : g_top_slice
       for (d = 0; d < NA; d = d + 1) begin : g_top_dest
         localparam DIAGONAL = (d - s + NUM_DIAGONALS) % NUM_DIAGONALS;
 
-        assign top_pair[s*NA+d] = s_ddat_req[s*NA+d] && diagonal_reg[DIAGONAL];
-        assign top_match[s*NA+d] = top_pair[s*NA+d] && !go_reg[s] && dest_ok[d];
+        // The slice still asks for the line its go takes in this cycle, so
+        // that pair is masked until the request has dropped
+        assign stale[s*NA+d] = go_reg[s] && (go_agent_reg[s*`HYL_AGENT_W+:`HYL_AGENT_W] == d);
+        assign pair_req[s*NA+d] = s_ddat_req[s*NA+d] && !stale[s*NA+d];
 
-        // In the first cycle a top pair also claims its destination while
-        // the slice rests, and its slice while the destination is busy but
-        // will be free with two credits in the second cycle. A claim that
-        // cannot lead to a match is not made, since it would only idle its
-        // slice.
-        assign top_claim[s*NA+d] = second_cycle_reg ? top_match[s*NA+d] :
-            top_pair[s*NA+d] && dest_ok[d];
-        assign late_claim[s*NA+d] = !second_cycle_reg && top_pair[s*NA+d] && !go_reg[s] &&
-            dest_ok_next[d];
+        assign top_pair[s*NA+d] = pair_req[s*NA+d] && diagonal_reg[DIAGONAL] && credit_ok[d];
+        assign top_match[s*NA+d] = top_pair[s*NA+d] && slice_free[s] && dest_free[d];
+
+        // In the first cycle a top pair claims its slice and its destination
+        // even when one of them is taken now. Neither is then granted to
+        // anyone else, so both are free in the second cycle.
+        assign top_claim[s*NA+d] = second_cycle_reg ? top_match[s*NA+d] : top_pair[s*NA+d];
       end
 
       assign slice_reserved[s] = |top_claim[s*NA+:NA];
-      assign slice_late_reserved[s] = |late_claim[s*NA+:NA];
     end
 
     for (d = 0; d < NA; d = d + 1) begin : g_top_column
@@ -100,29 +142,19 @@ module hyl_fabric_match #(
     for (d = 0; d < NA; d = d + 1) begin : g_dest
       wire [NS-1:0] request;
 
-      assign dest_ok[d] = !dest_busy_reg[d] && (credit_reg[d*CREDIT_W+:CREDIT_W] >= LINE_CREDITS);
-
-      // A busy destination is matched to nobody now, so this is its next
-      // dest_ok. Its count still holds the two credits of its last line.
-      assign dest_ok_next[d] = dest_busy_reg[d] &&
-          ((credit_reg[d*CREDIT_W+:CREDIT_W] >= 2 * LINE_CREDITS) ||
-           (m_ddat_credit[d] && (credit_reg[d*CREDIT_W+:CREDIT_W] == 2 * LINE_CREDITS - 1'b1)));
-
       for (s = 0; s < NS; s = s + 1) begin : g_request
         // A top match is the only request its destination sees and the only
         // grant its slice sees, so both pointers move as for an accepted grant
-        assign request[s] = top_match[s*NA+d] || (s_ddat_req[s*NA+d] && dest_ok[d] &&
-            !dest_reserved[d] && !go_reg[s] && !slice_reserved[s]);
-        // The late claim depends on this cycle's credit return, so it drops
-        // grants rather than requests to keep the path short
-        assign grant_by_slice[s*NA+d] = grant_by_dest[d*NS+s] && !slice_late_reserved[s];
+        assign request[s] = top_match[s*NA+d] || (pair_req[s*NA+d] && dest_free[d] &&
+            !dest_reserved[d] && slice_free[s] && !slice_reserved[s]);
+        assign grant_by_slice[s*NA+d] = grant_by_dest[d*NS+s];
         assign accept_by_dest[d*NS+s] = accept_by_slice[s*NA+d];
       end
 
       assign accepted[d] = |accept_by_dest[d*NS+:NS];
 
-      // The destination sits out the cycle after an accepted grant, so its
-      // pointer moves then, on the registered acceptance
+      // The pointer moves when the accept stage takes this grant. A
+      // destination with a live grant requests nothing in that cycle.
       hyl_rr_arb #(
           .N    (NS),
           .DEFER(1)
@@ -130,7 +162,7 @@ module hyl_fabric_match #(
           .clk    (clk),
           .rst    (rst),
           .req    (request),
-          .advance(dest_busy_reg[d]),
+          .advance(accepted[d]),
           .grant  (grant_by_dest[d*NS+:NS])
       );
     end
@@ -139,27 +171,27 @@ module hyl_fabric_match #(
   // Accept: one destination per slice
   generate
     for (s = 0; s < NS; s = s + 1) begin : g_slice
-      // Likewise the slice sits out the cycle after its go
+      // The slice sits out the cycle after its go
       hyl_rr_arb #(
           .N    (NA),
           .DEFER(1)
       ) u_accept_arb (
           .clk    (clk),
           .rst    (rst),
-          .req    (grant_by_slice[s*NA+:NA]),
+          .req    (grant_live[s*NA+:NA]),
           .advance(go_reg[s]),
           .grant  (accept_by_slice[s*NA+:NA])
       );
     end
   endgenerate
 
-  // Go to the matched slices. A slice with any grant accepts one, so its go
-  // needs the grants alone.
+  // Go to the matched slices. A slice with any live grant accepts one, so its
+  // go needs the grants alone.
   always @(*) begin
     go_next = {NS{1'b0}};
     go_agent_next = {NS * `HYL_AGENT_W{1'b0}};
     for (slice = 0; slice < NS; slice = slice + 1) begin
-      go_next[slice] = |grant_by_slice[slice*NA+:NA];
+      go_next[slice] = slice_granted[slice];
       for (dest = 0; dest < NA; dest = dest + 1) begin
         if (accept_by_slice[slice*NA+dest]) begin
           go_agent_next[slice*`HYL_AGENT_W+:`HYL_AGENT_W] = dest[`HYL_AGENT_W-1:0];
@@ -168,9 +200,8 @@ module hyl_fabric_match #(
     end
   end
 
-  // Two data credits per matched line, taken in the busy cycle after the
-  // match. The count is not read in that cycle, and taking them late keeps
-  // the match result off the counter's path.
+  // Two data credits per matched line, taken in the busy cycle, which is the
+  // cycle of the go
   always @(*) begin
     credit_next = credit_reg;
     for (dest = 0; dest < NA; dest = dest + 1) begin
@@ -194,12 +225,14 @@ module hyl_fabric_match #(
 
   always @(posedge clk) begin
     if (rst) begin
+      grant_reg        <= {NS * NA{1'b0}};
       go_reg           <= {NS{1'b0}};
       dest_busy_reg    <= {NA{1'b0}};
       credit_reg       <= {NA * CREDIT_W{1'b0}};
       diagonal_reg     <= {{(NUM_DIAGONALS - 1) {1'b0}}, 1'b1};
       second_cycle_reg <= 1'b0;
     end else begin
+      grant_reg        <= grant_by_slice;
       go_reg           <= go_next;
       dest_busy_reg    <= accepted;
       credit_reg       <= credit_next;

@@ -7,7 +7,7 @@ module tb_fabric;
   localparam int NS = `HYL_NUM_SLICES;
   localparam int NC = `HYL_NUM_CORES;
   localparam int CLASSES = 4;
-  localparam int DDAT_LATENCY = 3;
+  localparam int DDAT_LATENCY = 2;
   localparam int WATCHDOG_CYCLES = 200000;
 
   localparam int REQ_IN_W = `HYL_AGENT_W + `HYL_REQ_W;
@@ -153,6 +153,14 @@ module tb_fabric;
   int drsp_dest_only;  // -1 any, else every response goes to this agent
   bit probe_req;
   bit probe_ddat;
+  bit [NS-1:0] line_slices;  // slices that get new read lines
+  int stuck_dest;  // -1 none, else this agent stops draining read data
+  bit burst_request;  // give burst_slice one line for every core at once
+  bit burst_done;
+  int burst_slice;
+  int renew_slice;  // -1 none, else a new line for renew_dest in the cycle of each go
+  int renew_dest;
+  int renew_left;
 
   // Scoreboards, flattened: up [class][agent][slice], down [class][slice][dest]
   flit_t up_expected[CLASSES*NA*NS][$];
@@ -185,6 +193,10 @@ module tb_fabric;
   int io_down_seen[3][NS];
   int delivered_down[3];
   int core_beats;
+  int dest_beats[NA];
+  int ddat_lines[NS][NA];
+  longint go_cycle[NS][$];
+  int go_dest[NS][$];
   int errors;
   longint probe_sent;
   longint probe_seen;
@@ -516,6 +528,13 @@ module tb_fabric;
             logic [255:0] data;
             lines_pending[s][dest]--;
             lines_total[s]--;
+            go_cycle[s].push_back(now - 1);
+            go_dest[s].push_back(dest);
+            if (s == renew_slice && dest == renew_dest && renew_left > 0) begin
+              lines_pending[s][dest]++;
+              lines_total[s]++;
+              renew_left--;
+            end
             line_serial++;
             data = random_beat();
             data[31:0] = line_serial;
@@ -534,7 +553,12 @@ module tb_fabric;
             end
           end
         end
-        if (lines_total[s] < line_queue && pick(line_rate)) begin
+        if (burst_request && !burst_done && s == burst_slice) begin
+          for (int d = 0; d < NC; d++) lines_pending[s][d]++;
+          lines_total[s] += NC;
+          burst_done = 1'b1;
+        end
+        if (line_slices[s] && lines_total[s] < line_queue && pick(line_rate)) begin
           dest = (line_dest_only >= 0) ? line_dest_only : $urandom_range(line_dests - 1);
           lines_pending[s][dest]++;
           lines_total[s]++;
@@ -573,6 +597,8 @@ module tb_fabric;
           mid_line[d] = !beat[`HYL_DDAT_BEAT];
           mid_line_slice[d] = beat[`HYL_DDAT_SLICE];
           if (d < NC) core_beats++;
+          dest_beats[d]++;
+          if (!beat[`HYL_DDAT_BEAT]) ddat_lines[beat[`HYL_DDAT_SLICE]][d]++;
           if (probe_ddat && probe_beat_cycle < 0 && d == probe_dest) begin
             probe_beat_cycle = now - 1;
           end
@@ -581,7 +607,7 @@ module tb_fabric;
           mid_line[d] = 1'b0;
         end
         for (int c = 0; c < 3; c++) begin
-          if (occupancy[c][d] > 0 && pick(drain_rate[c])) begin
+          if (occupancy[c][d] > 0 && pick(drain_rate[c]) && !(c == DDAT && d == stuck_dest)) begin
             occupancy[c][d]--;
             credits_owed[c][d]++;
           end
@@ -610,7 +636,19 @@ module tb_fabric;
     up_agents = '1;
     line_dest_only = -1;
     drsp_dest_only = -1;
+    line_slices = '1;
+    stuck_dest = -1;
     for (int c = 0; c < 3; c++) drain_rate[c] = 60;
+  endtask
+
+  task automatic clear_counts();
+    for (int s = 0; s < NS; s++) begin
+      go_cycle[s].delete();
+      go_dest[s].delete();
+      for (int d = 0; d < NA; d++) ddat_lines[s][d] = 0;
+    end
+    for (int d = 0; d < NA; d++) dest_beats[d] = 0;
+    core_beats = 0;
   endtask
 
   task automatic cycles(input int count);
@@ -711,6 +749,12 @@ module tb_fabric;
     probe_beat_cycle = -1;
     probe_req = 1'b0;
     probe_ddat = 1'b0;
+    burst_request = 1'b0;
+    burst_done = 1'b0;
+    burst_slice = 0;
+    renew_slice = -1;
+    renew_dest = 0;
+    renew_left = 0;
     set_traffic(0, 100, 0, 0);
 
     // Reset and initialization
@@ -733,9 +777,9 @@ module tb_fabric;
            probe_seen - probe_sent
            ));
     end
-    if (probe_go_cycle - probe_req_cycle != 1 || probe_beat_cycle - probe_req_cycle != 5) begin
+    if (probe_go_cycle - probe_req_cycle != 2 || probe_beat_cycle - probe_req_cycle != 5) begin
       fail($sformatf(
-           "read data: go after %0d cycles, first beat after %0d, expected 1 and 5",
+           "read data: go after %0d cycles, first beat after %0d, expected 2 and 5",
            probe_go_cycle - probe_req_cycle,
            probe_beat_cycle - probe_req_cycle
            ));
@@ -794,6 +838,136 @@ module tb_fabric;
       fail($sformatf("throughput: utilisation %0.3f under 0.8", utilisation));
     end
     drain("throughput");
+
+    // Read data: one core fed by every slice takes a line every two cycles,
+    // and every slice gets at least its turns on top
+    set_traffic(0, 100, 0, 100);
+    line_dest_only = 3;
+    line_queue = 4;
+    for (int c = 0; c < 3; c++) drain_rate[c] = 100;
+    cycles(100);
+    clear_counts();
+    window = 2000;
+    cycles(window);
+    least = ddat_lines[0][3];
+    most  = ddat_lines[0][3];
+    for (int s = 1; s < NS; s++) begin
+      least = (ddat_lines[s][3] < least) ? ddat_lines[s][3] : least;
+      most  = (ddat_lines[s][3] > most) ? ddat_lines[s][3] : most;
+    end
+    utilisation = real'(dest_beats[3]) / real'(window);
+    $display("one core: port busy %0.1f%%, %0d to %0d lines per slice", 100.0 * utilisation, least,
+             most);
+    if (utilisation < 0.95 || least < window / (2 * NA) - 2) begin
+      fail($sformatf(
+           "one core: port busy %0.3f, lines per slice %0d to %0d", utilisation, least, most));
+    end
+    drain("one core");
+
+    // Read data: one slice with a line for every core sends them back to back
+    set_traffic(0, 100, 0, 0);
+    for (int c = 0; c < 3; c++) drain_rate[c] = 100;
+    clear_counts();
+    burst_slice = 6;
+    burst_done = 1'b0;
+    burst_request = 1'b1;
+    cycles(40);
+    burst_request = 1'b0;
+    if (go_cycle[6].size() != NC) begin
+      fail($sformatf("one slice: %0d of %0d lines matched", go_cycle[6].size(), NC));
+    end else begin
+      for (int k = 1; k < NC; k++) begin
+        if (go_cycle[6][k] - go_cycle[6][k-1] != 2) begin
+          fail($sformatf(
+               "one slice: go %0d came %0d cycles after the one before",
+               k,
+               go_cycle[6][k] - go_cycle[6][k-1]
+               ));
+        end
+      end
+    end
+    $display("one slice: %0d lines to %0d cores in %0d cycles from first to last go",
+             go_cycle[6].size(), NC, go_cycle[6][$] - go_cycle[6][0]);
+    drain("one slice");
+
+    // Read data: one slice saturated alone over every core
+    set_traffic(0, 100, 0, 100);
+    line_slices = NS'(1) << 4;
+    line_dests  = NC;
+    line_queue  = 16;
+    for (int c = 0; c < 3; c++) drain_rate[c] = 100;
+    cycles(100);
+    clear_counts();
+    window = 2000;
+    cycles(window);
+    utilisation = real'(2 * go_cycle[4].size()) / real'(window);
+    $display("one slice: output busy %0.1f%% over random cores", 100.0 * utilisation);
+    if (utilisation < 0.85) begin
+      fail($sformatf("one slice: output busy %0.3f", utilisation));
+    end
+    drain("one slice stream");
+
+    // Read data: a request raised again in the cycle of its go is served
+    // again, and the request that the go took is never served twice
+    set_traffic(0, 100, 0, 0);
+    for (int c = 0; c < 3; c++) drain_rate[c] = 100;
+    clear_counts();
+    renew_slice = 1;
+    renew_dest  = 2;
+    renew_left  = 3;
+    @(posedge clk);
+    lines_pending[1][2]++;
+    lines_total[1]++;
+    cycles(40);
+    renew_slice = -1;
+    if (go_cycle[1].size() != 4) begin
+      fail($sformatf("renewed request: %0d of 4 lines matched", go_cycle[1].size()));
+    end else begin
+      for (int k = 1; k < 4; k++) begin
+        if (go_dest[1][k] != 2 || go_cycle[1][k] - go_cycle[1][k-1] != 3) begin
+          fail($sformatf(
+               "renewed request: go %0d to agent %0d after %0d cycles",
+               k,
+               go_dest[1][k],
+               go_cycle[1][k] - go_cycle[1][k-1]
+               ));
+        end
+      end
+    end
+    drain("renewed request");
+
+    // Read data: a core that stops taking data gets no line past its credits,
+    // and the others go on
+    set_traffic(0, 100, 0, 40);
+    line_dests = NC;
+    line_queue = 64;
+    for (int c = 0; c < 3; c++) drain_rate[c] = 100;
+    stuck_dest = 5;
+    cycles(100);
+    clear_counts();
+    window = 600;
+    cycles(window);
+    $display("no credits: core 5 took %0d beats, the other cores %0d", dest_beats[5],
+             core_beats - dest_beats[5]);
+    if (dest_beats[5] != 0 || occupancy[DDAT][5] != down_depth[DDAT]) begin
+      fail($sformatf(
+           "no credits: core 5 holds %0d beats and took %0d more", occupancy[DDAT][5], dest_beats[5]
+           ));
+    end
+    if (core_beats - dest_beats[5] < 4 * window) begin
+      fail("no credits: the other cores waited on core 5");
+    end
+    stuck_dest = -1;
+    drain("no credits");
+
+    // Reset for one cycle with every slice streaming read data
+    set_traffic(0, 100, 0, 100);
+    line_dests = NA;
+    cycles(333);
+    apply_reset(1);
+    wait_init(1'b0);
+    cycles(500);
+    drain("read-data reset");
 
     // The I/O bridge as agent 8: every class reaches every slice from it, and
     // responses and read data reach it from every slice at its own depths
