@@ -25,9 +25,10 @@ module hyl_fabric_match_fv #(
   localparam COUNT_W = 8;
   localparam WAIT_W = 7;
 
-  // A slice that keeps asking for one destination has its go within two
-  // cycles per diagonal and one more, while the destination has credits
-  localparam [WAIT_W-1:0] BOUND = 2 * NA + 1;
+  // A slice that keeps asking for one destination has its grant within two
+  // cycles per diagonal, and its go two cycles later, while the destination
+  // has credits
+  localparam [WAIT_W-1:0] BOUND = 2 * NA + 2;
   localparam [WAIT_W-1:0] LONG_WAIT = 8;
 
   // Reset in the first cycle and whenever the environment asks for it
@@ -272,9 +273,11 @@ module hyl_fabric_match_fv #(
   // Matches follow requests, and name a real destination
 
   logic [NS*NA-1:0] req_before_reg;
+  logic [NS*NA-1:0] req_before2_reg;
 
   always_ff @(posedge clk) begin
-    req_before_reg <= s_ddat_req;
+    req_before_reg  <= s_ddat_req;
+    req_before2_reg <= req_before_reg;
   end
 
   generate
@@ -286,7 +289,46 @@ module hyl_fabric_match_fv #(
           a_known_dest : assert (agent < NA);
         end
         if (!rst && !PROGRESS && go[s]) begin
-          a_requested : assert (req_before_reg[s*NA+agent]);
+          a_requested : assert (req_before2_reg[s*NA+agent]);
+
+          // In the cycle of a go the slice may still ask for the line it
+          // takes, so the same pair never has a go two cycles later
+          a_not_stale : assert (!go_history_reg[1][s] || (agent_history_reg[1][s] != agent));
+        end
+      end
+    end
+  endgenerate
+
+  // Helpers: a registered grant names a destination that is free with two
+  // credits and a slice that does not sit out, and each destination grants
+  // one slice at most
+  generate
+    for (d = 0; d < NA; d = d + 1) begin : g_grant_dest
+      logic [NS-1:0] granted;
+
+      for (s = 0; s < NS; s = s + 1) begin : g_slice
+        assign granted[s] = dut_match.grant_reg[s*NA+d];
+      end
+
+      always_comb begin
+        if (!rst) begin
+          h_grant_one_slice : assert ((granted & (granted - 1'b1)) == '0);
+          h_grant_dest_ready :
+          assert (!(|granted) || (!dut_match.dest_busy_reg[d] && (held_reg[d] >= 2)));
+        end
+      end
+    end
+
+    for (s = 0; s < NS; s = s + 1) begin : g_grant_slice
+      wire [NA-1:0] granted = dut_match.grant_reg[s*NA+:NA];
+
+      always_comb begin
+        if (!rst) begin
+          h_grant_slice_ready : assert (!(|granted) || !go[s]);
+        end
+        if (!rst && !PROGRESS) begin
+          h_grant_requested : assert ((granted & ~req_before_reg[s*NA+:NA]) == '0);
+          h_grant_not_stale : assert (!go_history_reg[0][s] || !granted[agent_history_reg[0][s]]);
         end
       end
     end
@@ -328,10 +370,17 @@ module hyl_fabric_match_fv #(
   wire watched_req = s_ddat_req[watched_slice_reg*NA+watched_dest_reg];
   wire watched_go = go[watched_slice_reg] && (go_agent[watched_slice_reg*AW+:AW] == watched_dest_reg);
 
-  // The destination is short when it could take a line but the match holds
-  // fewer than two of its credits. The bound only covers waits without that.
+  // The destination is short when the match will hold fewer than two of its
+  // credits in the next cycle, after the line its go takes now. The bound
+  // only covers waits without that.
   wire watched_matched = |go_by_dest[watched_dest_reg];
-  wire watched_short = !watched_matched && (held_reg[watched_dest_reg] < 2);
+  wire [COUNT_W-1:0] watched_next_credits = held_reg[watched_dest_reg] +
+      m_ddat_credit[watched_dest_reg] - {watched_matched, 1'b0};
+  wire watched_short = watched_next_credits < 2;
+
+  // The watched pair's grant is registered and is its slice's only grant
+  wire [NA-1:0] watched_grants = dut_match.grant_reg[watched_slice_reg*NA+:NA];
+  wire watched_in_flight = watched_grants == (NA'(1) << watched_dest_reg);
 
   always_ff @(posedge clk) begin
     if (rst || !watched_req || watched_go || watched_short) begin
@@ -364,11 +413,12 @@ module hyl_fabric_match_fv #(
       assume (watched_dest_reg < NA);
       a_matched_in_time : assert (wait_reg <= BOUND);
 
-      // A wait ends by the second cycle of the pair's next turn, unless it
-      // began in that very cycle
+      // A wait reaches the grant stage of the pair's next second cycle on
+      // top, and a grant made then is the slice's only one and has its go
+      // two cycles later
       h_wait_to_turn :
-      assert ((wait_reg + turn_distance <= 2 * NA) ||
-              (watched_go && (turn_distance == 2 * NA - 1) && (wait_reg <= BOUND)));
+      assert ((wait_reg + turn_distance <= 2 * NA) || (watched_go && (wait_reg <= BOUND)) ||
+              (watched_in_flight && (turn_distance == 2 * NA - 1) && (wait_reg <= BOUND - 1)));
     end
   end
 

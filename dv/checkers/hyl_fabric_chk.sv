@@ -343,6 +343,22 @@ module hyl_fabric_chk #(
       assert property (@(posedge clk) disable iff (rst) $onehot0(go_here))
       else $error("fabric: agent %0d matched to several slices %b", d, go_here);
 
+      // A registered grant is never dropped for a busy destination, since a
+      // destination with a live grant is left out of the grant stage
+      logic [NS-1:0] granted;
+
+      for (genvar s = 0; s < NS; s++) begin : g_granted
+        assign granted[s] = ddat_grant[s*NA+d];
+      end
+
+      a_registered_grant_one_slice :
+      assert property (@(posedge clk) disable iff (rst) $onehot0(granted))
+      else $error("fabric: agent %0d granted to several slices %b", d, granted);
+
+      a_registered_grant_dest_free :
+      assert property (@(posedge clk) disable iff (rst) (|granted) |-> !(|go_here))
+      else $error("fabric: agent %0d granted in its busy cycle", d);
+
       a_no_extra_beat :
       assert property (@(posedge clk) disable iff (rst)
           m_ddat_valid[d] |-> go_history[DDAT_LATENCY] || go_history[DDAT_LATENCY+1])
@@ -364,6 +380,10 @@ module hyl_fabric_chk #(
       assert property (@(posedge clk) disable iff (rst)
           s_ddat_go[s] |-> s_ddat_go_agent[s*`HYL_AGENT_W+:`HYL_AGENT_W] < NA)
       else $error("fabric: slice %0d matched to a bad agent", s);
+
+      a_registered_grant_slice_free :
+      assert property (@(posedge clk) disable iff (rst) (|ddat_grant[s*NA+:NA]) |-> !s_ddat_go[s])
+      else $error("fabric: slice %0d granted in the cycle it sits out", s);
 
       a_slice_rests :
       assert property (@(posedge clk) disable iff (rst) s_ddat_go[s] |=> !s_ddat_go[s])
