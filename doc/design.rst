@@ -827,8 +827,8 @@ target depends on.
 
 Downstream the loops are the agents' own. The match can use a returned data
 credit in the cycle after the pulse, and the first beat of a line reaches the
-core port five cycles after the match. A line's two credits are back eight
-cycles after its match when the core returns each credit in the cycle after
+core port five cycles after its grant. A line's two credits are back eight
+cycles after its grant when the core returns each credit in the cycle after
 the beat, so a core needs eight data credits to take a line every two
 cycles. The L2 models offer eight by default and more in the bandwidth
 tests.
@@ -844,66 +844,112 @@ Ingress FIFOs, 9 agents     7,362  Two entries per class, from the three-cycle c
 x 4 classes                        the rates above. Each entry holds the flit and its slice.
 Slice input registers,      3,528  One flit per class and slice with its source agent, so each
 8 slices x 4 classes               class streams at one flit per cycle into every slice
-Read-data outputs           2,635  One 274-bit beat register per agent, and per slice a
-                                   four-stage delay line of go and agent that steers both beats
+Read-data outputs           2,595  One 274-bit beat register per agent, and per slice a
+                                   three-stage delay line of go and agent that steers both beats
 Snoop and response outputs    824  One flit register per destination, six-bit credit counters
                                    (a core may offer up to 63 credits)
-Read-data match               401  Credit counters, go and agent registers, busy flags, grant
-                                   and accept pointers, top diagonal, and each arbiter's
-                                   requests of the last cycle (144) for its late pointer move
+Read-data match               473  Credit counters, the grant register (72), go and agent
+                                   registers, busy flags, grant and accept pointers, top
+                                   diagonal, and each arbiter's requests of the last cycle (144)
+                                   for its late pointer move
 ==========================  =====  ============================================================
 
 Read-data match
 ~~~~~~~~~~~~~~~
 
 Read data is matched (``hyl_fabric_match``). A slice raises a request to
-each destination for which it has a line ready. A destination with at least
-two data credits grants one requesting slice round-robin, and each slice
-accepts one of its grants round-robin. The grant pointer moves only when its
-grant is accepted, which is one iSLIP iteration per two-beat line. The match
-is registered as ``go`` to the slice, and both the slice and the destination
-sit out the next cycle, so their second beat can follow without a gap. A
-slice or destination that sits out does not take part in that cycle's
-iSLIP at all, so a destination always grants a slice that can accept.
-``hyl_fabric_ddat`` delays each go by three cycles, the fixed time from go to
-beat 0 at the slice, and uses the delayed copy to steer both beats into the
-destination's output register. By the plan's estimate, one output queue per
-slice would have held uniform traffic near 60% of the ports' bandwidth by
-head-of-line blocking, which is why the data path is matched rather than
+each destination for which it has a line ready. A destination with two data
+credits grants one requesting slice round-robin, and each slice accepts one
+of its grants round-robin. The grant pointer moves only when its grant is
+accepted, which is one iSLIP iteration per two-beat line. The iteration is
+split over two cycles, because the slice drives its requests late in the
+cycle (``m_ddat_req`` at about 1.3 ns):
+
+=====  ===========  ===============================================================
+Cycle  Stage        Work
+=====  ===========  ===============================================================
+c      Grant        Requests and top diagonal into the grant arbiters, one grant bit
+                    per slice and destination registered (72 flops)
+c+1    Accept       Accept arbiters on the registered grants, ``go``, its agent and
+                    the destination's busy flag registered
+c+2    Go           Go visible to the slice, which takes it in this cycle, and the
+                    destination's two credits taken
+=====  ===========  ===============================================================
+
+The slice puts beat 0 on its data output two cycles after the cycle in which
+its go is visible and beat 1 in the cycle after that. ``hyl_fabric_ddat``
+delays each go by those two cycles and uses the delayed copy to steer both
+beats into the destination's output register, so beat 0 reaches the core
+port five cycles after its grant. By the plan's estimate, one output queue
+per slice would have held uniform traffic near 60% of the ports' bandwidth
+by head-of-line blocking, which is why the data path is matched rather than
 queued.
+
+A registered grant is live unless its slice has its go in that cycle or
+its destination is busy. Any other grant is dropped without taking credits,
+although the grant stage never makes one. A slice or destination with a live
+grant is accepted in that cycle and sits out the next accept stage, so that
+its second beat can follow without a gap. We know that already in the grant
+stage, from registers alone, so a slice or destination with a live grant is
+left out of the grant stage. The grant stage also needs the destination to
+hold two credits in the next cycle, counting the two that its busy flag
+takes now and the credit input of this cycle. A slice can therefore send a
+line every two cycles to different destinations, and a destination can take
+a line every two cycles.
+
+The slice keeps a request up until it has taken the go for its line, so in
+the cycle of a go the request for that go's destination may belong to the
+line the go has just taken. The grant stage masks that one pair in that
+cycle and may grant the slice's other destinations. A go without data would
+lose the destination's two credits. A slice that gets a new line for the
+same destination is therefore served one cycle later than one that sends to
+another destination, and its go comes three cycles after the last instead
+of two.
 
 iSLIP with one iteration has no useful bound on how long one slice waits
 for one destination. A destination's pointer can stay on a slice that keeps
 accepting other destinations, and that can happen at every slice ahead of
-the waiting one. The specification bounds the wait at 2 x NA cycles (18), so
-the match adds a rotating top-priority diagonal on top of iSLIP. Diagonal k
-pairs slice s with destination (s + k) mod 9. Nine diagonals cover all 72
-pairs, and each stays on top for two cycles, so every pair is on top for two
-cycles out of 18. A requested top pair is matched as soon as its slice and
-destination are free. If one of them is busy in the first cycle, the pair
-claims the other one so that iSLIP cannot take it, and both are free in the
-second cycle. For example, take slice 2 with a line for core 5 on diagonal
-3. If slice 2 was matched to core 1 in the cycle before, it sits out the
-first cycle and core 5 is kept idle for it, and in the second cycle the two
-are matched. A top match is fed to the iSLIP arbiters as their only request
-and grant, so both pointers move past it as for any accepted grant.
+the waiting one. The specification wants a line taken within 2 x NA cycles
+(18) of the first cycle of its request, so the match adds a rotating
+top-priority diagonal on top of iSLIP. Diagonal k pairs slice s with
+destination (s + k) mod 9. Nine diagonals cover all 72 pairs, and each stays
+on top for two cycles, so every pair is on top for two cycles out of 18. In
+the first cycle a requested top pair whose destination will have two credits
+claims both its slice and its destination, so no other grant goes to either. It is granted at once if
+both are free. Otherwise the one that is taken now is accepted in this
+cycle and is free again in the second cycle, where the pair is granted. For
+example, take slice 2 with a line for core 5 on diagonal 3. If slice 2 holds
+a live grant for core 1 in the first cycle, core 5 grants nobody, and in the
+second cycle core 5 grants slice 2, which has no other grant to accept. A
+top grant is fed to its grant arbiter as the only request, so the pointers
+move past it as for any accepted grant.
 
-Two details keep the claims cheap. A claim is made only when it can lead to
-a match: a slice is not held for a destination that will still be short of
-credits in the second cycle. That prediction needs the destination's credit
-input of the same cycle, so the late claim drops the slice's grants instead
-of its requests, which keeps the credit input away from the grant arbiters.
-The two credits of a matched line are also taken from the counter in the
-busy cycle after the match rather than in the match cycle itself, which
-takes the match result off the counter's input.
+The grant of a waiting line therefore comes at the latest in the second
+cycle of the pair's next turn, at most 18 cycles after the first cycle of
+the request, and its go two cycles later (20 cycles). This bound holds while
+the destination would hold two credits in the next cycle in every cycle of
+the wait, and the match's proof and the fabric's bound checker both count it
+that way. For example, a request that first appears in the second cycle of
+its turn and loses it is granted in the second cycle of the next turn, 18
+cycles on, and has its go two cycles after that.
 
-The pointers move late for the same reason. Each grant and accept arbiter
-keeps the requests it saw, and its pointer moves past the taken grant in the
-busy cycle that follows (``DEFER`` of ``hyl_rr_arb``), driven by the
-registered busy flag or go. Nobody requests the arbiter in that cycle, so
-every match is the same as with an immediate move. A slice's go is the OR of
-its grants, since a slice with a grant always accepts one, and only the
-agent number waits for the accept arbiter.
+When one core is fed by every slice, each slice gets at least its own turn
+on top, one line in 18 cycles, and the rest is shared by iSLIP.
+The spread is uneven, because after every top grant the grant pointer sits
+just past the top slice, so the single free slot of a rotation tends to go
+to the same slice. In tb_fabric one slice gets 223 lines and the others 111
+each over 2,000 cycles. The bound is unaffected.
+
+The pointers move one cycle late, so that neither the taken signal nor the
+next mask lies on the grant path. Each arbiter keeps the requests it saw,
+and its pointer moves past the taken grant in the following cycle
+(``DEFER`` of ``hyl_rr_arb``). A grant arbiter moves when the accept stage
+takes its grant, and an accept arbiter in the cycle of its slice's go.
+Nobody requests the arbiter in that cycle, so every match is the same as
+with an immediate move. A slice's go is the OR of its live grants, since a
+slice with a grant always accepts one, and only the agent number waits for
+the accept arbiter. The two credits of a line are taken from the counter in
+the busy cycle, which keeps the accept result off the counter's input.
 
 I/O bridge
 ----------
@@ -1017,10 +1063,10 @@ Cycle  Where             What happens
 7      Data A            Bank address registered for beat 0 (the pass writes its tag in W)
 8      Data B            Bank driven for beat 0
 9      Data C            Beat 0 in the raw register, bank driven for beat 1
-10     Data D, match     Beat 0 corrected and written to the entry's slot, match requested and made,
-                         go registered
-11     Tracker           Go taken
-12     Tracker           Fixed delay, no work
+10     Data D, grant     Beat 0 corrected and written to the entry's slot, read data requested,
+                         grant registered
+11     Accept            Grant accepted, go registered
+12     Tracker           Go taken
 13     Data buffer       Beat 0 read from the beat-0 half
 14     Slice output      Beat 0 on the slice's data output, crossbar steers it
 15     Core port         Beat 0 in the destination register, ``m_core_ddat_valid``
@@ -1033,9 +1079,10 @@ three choices. A new entry asks for its pass in the first cycle it holds the
 request, the data read leaves from decide rather than from the write stage,
 and the match is requested while beat 0 is being written into the buffer.
 Beat 1 follows one cycle later in its fixed write slot, so it is always in
-the buffer in time. Cycle 12 does no work. It keeps the distance from go to
-beat 0 at three cycles, which the crossbar relies on, and it is the first
-cycle to take back if a stage has to be added elsewhere on this path.
+the buffer in time. The match's accept stage (cycle 11) takes the cycle in
+which the slice used to wait between go and buffer read, so the go comes a
+cycle later and beat 0 follows it after two cycles instead of three, which
+the crossbar relies on.
 
 Timing
 ~~~~~~
@@ -1055,9 +1102,8 @@ Worst slack (ps)                Before                 After
 Tag pipeline, inclusive         -129.1, 2,757 failing  -173.5, 2 failing
 Tag pipeline, non-inclusive     -374.1, 2,039 failing  -73.2, 9 failing
 Replacement, non-inclusive      +251.8                 +299.2
-Match go and busy flags         -194.0                 -140.7
-Match grant pointers            -217.3                 +781.5
-Match accept pointers           -285.5                 +358.3
+Read-data match                 -73.6, 14 failing      +314.8
+Read-data match, fan-out rules  -76.9, 10 failing      +352.3
 Event count inputs (APB)        +1,566.8               +1,947.9
 Event counter add (APB)         +464.1                 +393.8
 ==============================  =====================  ====================
@@ -1069,14 +1115,17 @@ end in a register after one gate, so the slice's own event logic (about
 2.0 ns before its ``evt`` port) no longer shares a cycle with the population
 count.
 
-The read-data match still fails when the request arrives as late as the
-slice drives it. What is left runs from the request through the grant and
-accept arbiters into the busy flags and the go agent registers, which is the
-single iSLIP step itself. Registering the match would add a cycle between
-request and go and make the hit path 16 cycles. That needs the tracker to hold back its request by one more cycle against data
-array writes (``write_in_3``) and never to leave a request up after the go
-that empties it, because a go without data loses the destination's two
-credits, so it was not made here.
+Before the grant was registered, the read-data match failed when the
+request arrived as late as the slice drives it. The path ran from the request
+through the grant and accept arbiters into the busy flags and the go agent
+registers, which is the single iSLIP step itself. Now the request goes
+through the grant stage alone, and its worst path ends in the grant register.
+The accept stage starts from registers, and none of its paths is among the
+fabric's 40 worst register-to-register paths, which all have more than
++600 ps. The second row is the run with the design rules of fan-out repair
+(``syn/hyl_llc_repair.sdc``). The match holds 72 more flops for the grant
+register, and the crossbar 40 fewer, since a go is delayed by two cycles
+instead of three.
 
 Special cases
 -------------
