@@ -2587,6 +2587,7 @@ module tb_top #(
   `include "tb_tests_mutant.svh"
   `include "tb_tests_stress.svh"
   `include "tb_tests_cover.svh"
+  `include "tb_tests_ddat.svh"
 
   // Test selection
 
@@ -2702,6 +2703,10 @@ module tb_top #(
       "t_slice_full":          t_slice_full();
       "t_slice_full_maint":    t_slice_full_maint();
       "t_cover_noninc":        t_cover_noninc();
+      "t_ddat_hotspot":        t_ddat_hotspot();
+      "t_ddat_fanout":         t_ddat_fanout();
+      "t_ddat_mixed":          t_ddat_mixed();
+      "t_ddat_latency":        t_ddat_latency();
       default:              $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();
