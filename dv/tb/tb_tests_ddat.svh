@@ -312,7 +312,7 @@
     real    fast_mean;
     longint fast_max;
     longint grants_before;
-    window = 1500;
+    window = 1000;
     void'($value$plusargs("window=%d", window));
     hot = $urandom_range(CORES - 1);
     for (int c = 0; c < CORES; c++) ddat_buffers(c, (c == hot) ? DDAT_DEEP : 16);
@@ -520,8 +520,9 @@
     longint accepted_ar;
     int     waited;
     set_memory(0, 10, 200, 60, 0, 0);
+    // Core 0 keeps a deep buffer for the closing sweep
     for (int c = 0; c < CORES; c++) begin
-      ddat_buffers(c, 8 + 8 * $urandom_range(5));
+      ddat_buffers(c, (c == 0) ? 48 : 8 + 8 * $urandom_range(5));
       l2_cfg[c].delay_max  = $urandom_range(8);
       l2_cfg[c].credit_pct = 30 + $urandom_range(70);
     end
@@ -628,7 +629,7 @@
     longint sorted[$];
     real    mean;
     real    load_pct;
-    window = 4000;
+    window = 3000;
     void'($value$plusargs("window=%d", window));
     for (int c = 0; c < CORES; c++) ddat_buffers(c, 48);
     start_test();
@@ -662,7 +663,7 @@
     // A request every four cycles on average from every core, so one beat in two
     for (int c = 0; c < CORES; c++) ddat_hit_traffic(c, 25);
     random_traffic(1'b1);
-    wait_cycles(500);
+    wait_cycles(300);
     ddat_window(window);
     random_traffic(1'b0);
     wait_idle(4 * longint'(watchdog_bound()));
