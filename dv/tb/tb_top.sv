@@ -2587,6 +2587,7 @@ module tb_top #(
   `include "tb_tests_mutant.svh"
   `include "tb_tests_stress.svh"
   `include "tb_tests_cover.svh"
+  `include "tb_tests_queues.svh"
 
   // Test selection
 
@@ -2702,6 +2703,9 @@ module tb_top #(
       "t_slice_full":          t_slice_full();
       "t_slice_full_maint":    t_slice_full_maint();
       "t_cover_noninc":        t_cover_noninc();
+      "t_set_storm":           t_set_storm();
+      "t_same_set_arrivals":   t_same_set_arrivals();
+      "t_queue_exhaust":       t_queue_exhaust();
       default:              $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();
