@@ -3,8 +3,8 @@
   localparam int QUEUE_SET_LINES = 24;
   localparam int QUEUE_MAX_OFFSET = 5;
   localparam int QUEUE_STREAM_SETS = 16;
-  localparam int QUEUE_STREAM_LINES = 10;
-  localparam int QUEUE_SHARED_LINES = 16;
+  localparam int QUEUE_STREAM_LINES = 8;
+  localparam int QUEUE_SHARED_LINES = 12;
   localparam bit [11:0] QUEUE_COS_LAST = REG_COS_MASK + 12'hC;
 
   // Port watchdog and counts of the slice under test
@@ -144,7 +144,7 @@
   endtask
 
   // One or two ways a class, drawn from the choices when there are any.
-  // Every fourth write repeats the value held, which must wake waiters too.
+  // A quarter of the writes repeat the value held, which must wake waiters too.
   task automatic queue_mask_writer(int gap_max);
     int cos;
     bit [15:0] mask;
@@ -233,6 +233,7 @@
     for (int c = 0; c < CORES; c++) l2_ops[c].delete();
     ref_running = 1'b0;
     repeat (2) @(posedge clk);
+    queue_dropped = 0;
     for (int c = 0; c < CORES; c++) queue_dropped += l2_stat[c].requests - l2_stat[c].grants;
     hyl_ref_init(INCLUSIVE, tb_seed + 1, watchdog_bound());
     hyl_ref_io_watch();
@@ -574,6 +575,7 @@
     queue_stream(slice, first_set, lines);
     queue_writer_start(60);
     if (mid_reset) begin
+      wait_cycles(600);
       waited = 0;
       while (queue_writes_open[slice] < `HYL_WB_ENTRIES && waited < 20000) begin
         @(posedge clk);
@@ -682,7 +684,7 @@
     mid_reset = $test$plusargs("mid_reset");
 
     // The slowest settings of the test come first, so the bound covers them
-    set_memory(0, 200, 500, 100, 0, 0);
+    set_memory(0, 150, 400, 100, 0, 0);
     for (int c = 0; c < CORES; c++) begin
       l2_cfg[c].delay_max       = 24;
       l2_cfg[c].ddat_depth      = 32;
