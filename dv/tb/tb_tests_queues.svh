@@ -554,7 +554,8 @@
   endfunction
 
   // With +mid_reset the block is reset once the slice has as many memory
-  // writes open as it has writeback buffer entries, and the stream starts over
+  // writes open as it has writeback buffer entries, and the stream starts
+  // over on the cleared LLC
   task automatic queue_dirty_stream(int slice, int first_set, bit mid_reset);
     longint lines[$];
     longint parks_before;
@@ -586,7 +587,7 @@
       full_order_check("dirty stream before reset", first);
       queue_reset("dirty stream", lines);
       queue_writes_most = writes_most;
-      queue_dirty_ways(slice, first_set);
+      queue_write_mask(0, 16'h0003);
       read_event(EVT_PARK, parks_before);
       writes_before = memory_writes();
       first = commit_log.size();
