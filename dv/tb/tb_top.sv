@@ -2588,6 +2588,7 @@ module tb_top #(
   `include "tb_tests_stress.svh"
   `include "tb_tests_cover.svh"
   `include "tb_tests_ddat.svh"
+  `include "tb_tests_queues.svh"
 
   // Test selection
 
@@ -2707,6 +2708,9 @@ module tb_top #(
       "t_ddat_fanout":         t_ddat_fanout();
       "t_ddat_mixed":          t_ddat_mixed();
       "t_ddat_latency":        t_ddat_latency();
+      "t_set_storm":           t_set_storm();
+      "t_same_set_arrivals":   t_same_set_arrivals();
+      "t_queue_exhaust":       t_queue_exhaust();
       default:              $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();
