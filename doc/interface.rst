@@ -136,14 +136,25 @@ state of the request channel.
 The two beats of a line are sent beat 0 first. On the downstream data channel
 the beats of different lines are never interleaved on one core port.
 
-The upstream depths are the same for every agent, the I/O bridge included. An
-upstream credit is pulsed two cycles after the flit that used it when the
-slice input is free, so a core that sends in the cycle after it sees a credit
-gets two flits through every three cycles on each channel. The block can use
-a downstream credit in the cycle after its pulse. A core that returns each
-credit in the cycle after the flit needs three snoop or response credits to
-take one flit every cycle, and eight data credits to take one line every two
-cycles.
+The upstream depths are the same for every agent, the I/O bridge included.
+Each agent has one queue per upstream channel in the fabric, and each slice
+has one input register per channel. A flit that is valid at the port in
+cycle 0 is in its queue in cycle 1, moves into the input register of its
+home slice at the end of cycle 1 when that register is empty or is being
+emptied, and is taken by the slice in cycle 2 when the slice can take it (a
+request needs a free tracker entry). Its credit is pulsed in the first cycle
+the flit sits in the input register, so in cycle 2 when nothing waits, and a
+core that sends in the cycle after it sees a credit gets two flits through
+every three cycles on each channel. A queue is first in, first out, so a
+flit for one slice also waits behind its agent's older flit for another
+slice. When the queue heads of several agents are for one slice, a
+round-robin arbiter over the nine agents picks one each time the input
+register is loaded, so a head waits for at most eight flits of other agents.
+
+The block can use a downstream credit in the cycle after its pulse. A core
+that returns each credit in the cycle after the flit needs three snoop or
+response credits to take one flit every cycle, and eight data credits to
+take one line every two cycles.
 
 Read data waits for the core port a bounded time. Inside the block, a slice
 asks for the destination agent once a line for it is complete. If the slice
@@ -156,6 +167,12 @@ right after another line was taken for it. To meet that condition at full
 rate, an agent must offer at least eight data credits and return each one in
 the cycle after its beat. Every core must do so to be given the bound, and
 the I/O bridge does.
+
+That bound holds for the slice's request, not for a particular line. When a
+slice holds several complete lines for one destination, the order in which
+it sends them is free, and a line that was ready first may go after lines
+that became ready later. Only the retirement bound (`Retirement bound`_)
+limits how long a line waits there.
 
 Flit formats
 ~~~~~~~~~~~~
@@ -406,6 +423,10 @@ Further rules of the table:
   makes the home use the fallback.
 - The inclusive build always allocates the LLC on a miss. The non-inclusive
   build allocates on demand misses and on WriteBacks from the exclusive owner.
+  A WriteBack that misses the LLC takes its victim among the ways of
+  COS_MASK[0] that no entry holds, whatever class the core's requests use.
+  When there is none it parks on its set (see `Waiting for resources`_)
+  until a way of that mask is free, and its WbAck waits with it.
 - Read data with ``err`` set carries grant "none". The requester stays I and
   is not added to the presence. The entry still waits for CompAck.
 
@@ -548,14 +569,26 @@ Meetings on one line or resource
 
 Each slice has one active transaction per line. Requests for a line are
 served in the order of their arrival at the slice, and a later one waits in
-the line's list without being refused. Requests that arrive at one slice in
-the same cycle from different cores are ordered by the fabric's round-robin,
-so that order is free. An eviction (WriteBack or EvictClean) takes its place
-in the list when it first reaches the tag pipeline, which waits for its data,
-so the order between an eviction and a request that arrive close together is
-free in both directions. The commit order reported by the
-slice is the coherence order of the line. Transactions on different lines, or
-in different slices, are not ordered with respect to each other.
+the line's list without being refused. A request arrives in the cycle in
+which the slice takes it into a tracker entry, which ``alloc_valid`` reports
+(see `Verification hooks`_), and a slice takes at most one request per cycle.
+Requests of one agent to one slice arrive in the order they were sent.
+Between agents the fabric's round-robin decides (see `Channels and
+credits`_), so the order is free, with one exception. A request that an agent
+sends in or after the cycle in which the credit of another agent's request
+to the same slice is pulsed arrives after that request. For example, core 2
+sends a request in cycle 0 and core 5 one for the same slice in cycle 1.
+With nothing waiting, core 2's request arrives in cycle 2 and core 5's in
+cycle 3. When the slice's input register still holds an older request that
+waits for an entry, both wait at the heads of their queues and either may go
+first, unless core 2's credit was pulsed by the cycle in which core 5 sent.
+
+An eviction (WriteBack or EvictClean) takes its place in the list when it
+first reaches the tag pipeline, which waits for its data, so the order
+between an eviction and a request that arrive close together is free in both
+directions. The commit order reported by the slice is the coherence order of
+the line. Transactions on different lines, or in different slices, are not
+ordered with respect to each other.
 
 =================================================  =========================================================
 Meeting                                            Outcome
@@ -573,8 +606,9 @@ WriteBack that arrives before a request            The WriteBack is served first
 Snoop and the core's own request for one line      The snoop belongs to a transaction ahead of the request,
                                                    so the core answers for its current state.
 Request for a line that is a locked victim         Waits until the back-invalidation and fill finish.
-A set whose candidate ways are all locked          The request waits and is served in age order with other
-                                                   waiters for the set. A class mask write wakes it.
+A set whose candidate ways are all locked          The request parks and takes a way in age order with the
+                                                   other waiters of the set (see `Waiting for
+                                                   resources`_).
 I/O read of a line held by an exclusive owner      The read is ordered at the owner's SnpOnce answer. A
                                                    store the owner makes after answering comes later in
                                                    coherence order. Without an exclusive owner, the read
@@ -583,6 +617,64 @@ Memory read of a line that has a write pending     The read is issued after the 
 Two writes of one line to memory                   The second is issued after the first's response.
 =================================================  =========================================================
 
+Waiting for resources
+~~~~~~~~~~~~~~~~~~~~~
+
+A transaction that cannot go on parks and takes no pass until it is woken.
+Every pass that parks counts once in the PARK event, also when a woken
+waiter parks again. A request that waits in its line's list is not parked.
+Each slice has the following resources.
+
+==========================  =========  ========================================  ==============================
+Resource                    Per slice  Held                                      When none is free
+==========================  =========  ========================================  ==============================
+Way of a set                16         From the pass that chooses it as the      The request parks on its set
+                                       victim, or hits it, until retirement
+Writeback buffer entry      8          From the pass that reserves it until its  The pass parks
+                                       write is handed to the memory port
+Snoop queue place           4 jobs     From the pass that queues the job until   The pass parks
+                                       its last snoop has left
+Pending write               24         From the hand-over to the memory port     The write waits in the buffer,
+                                       until the write response (the index of    nothing parks
+                                       the write ID)
+Outstanding memory read     28         From issue until the read data            The read waits in the order
+                                                                                 the misses were decided,
+                                                                                 nothing parks
+==========================  =========  ========================================  ==============================
+
+The waiters for a way of one set (an LLC way, or a filter way in the
+non-inclusive build), for a writeback buffer entry and for a snoop queue
+place each form a queue in the order in which they first parked there. A
+request whose line is locked as a victim waits in its set's queue too. Age
+is therefore the cycle of the first park, not arrival, and a request that
+waited in its line's list first, or whose first pass came later, is younger
+than one that parked before it. Only the oldest waiter of a queue is woken,
+and the event that is ordered is the taking of the resource. For a set that
+is the pass in which a waiter chooses and locks its victim way. The memory
+reads, fills, grants and commits that follow depend on memory and snoop
+responses, so their order among the waiters is free. A miss never chooses a
+victim way while an older waiter of its set that may take that way is still
+waiting. Both masks are taken as they are held at the younger request's
+pass. A hit locks its own way whatever waits.
+
+The oldest waiter of a set is woken when an entry that holds a way in the
+set retires, and by every accepted mask write (see `Configuration`_). When
+it takes its way, the next waiter becomes the oldest and is woken at once.
+The non-inclusive build also wakes the oldest waiter of every set when a
+filter way or the victim way of a WriteBack comes free.
+
+A waiter keeps its class of service, not a mask. Every pass that chooses a
+way uses the mask of the request's class (or IO_MASK) as it is held during
+that pass, so a woken waiter chooses with the mask of its new pass, not the
+one of its arrival or of its earlier park. A pass that is already in the
+pipeline when a mask write takes effect goes on with the old value, and a
+request that arrives in or after the access phase of the write uses the new
+one in every pass. Once a request has chosen a way it keeps it and fills
+it, even when a later mask write takes that way out of its class. In the
+non-inclusive build, a request that back-invalidates a filter victim before
+it reads memory may choose its way again once the victim has answered, with
+the mask held then.
+
 Retirement bound
 ~~~~~~~~~~~~~~~~
 
@@ -590,22 +682,33 @@ Let Tm be the longest memory response time and Tc the longest time a core
 takes to answer a snoop, return a credit or send CompAck. Every tracker entry
 and writeback slot retires within 40 x (2 x Tm + 2 x Tc + 64) cycles of its
 arrival at the slice. The 40 is the number of entries and writeback slots
-that can be ahead of it on its line or its set. Ways of a set, filter ways,
-memory read slots and writeback buffer entries are granted to waiters in age
-order, and a request parks behind an older waiter whose allowed ways overlap
-its own, so no waiter is overtaken by a younger entry. The testbench's cycle
-watchdog enforces this bound.
+that can be ahead of it on its line or its set, because waiters are served
+in age order and no waiter is overtaken by a younger entry. The testbench's
+cycle watchdog enforces this bound.
+
+The bound starts in the cycle of ``alloc_valid`` for a tracker entry, and
+for an eviction in the cycle its response flit is taken, which
+``alloc_valid`` reports up to two cycles later. At the ports a request never
+arrives before its credit is pulsed. It arrives in that cycle when the slice
+has a free tracker entry that the maintenance walker does not claim and no
+writeback slot allocation has waited a cycle for its report. Otherwise it
+waits in the slice's input register, ahead of every later request for the
+slice, until an entry is free, and only a retirement frees one. A watchdog
+that sees only the ports and counts from the credit pulse must therefore
+also allow for the retirements of the entries that are busy in that cycle,
+each of which is within the bound of its own arrival.
 
 Memory ports
 ------------
 
 Port 0 serves slices 0 to 3 and port 1 slices 4 to 7. Every transfer is one
 64-byte line in one beat (LEN 0, SIZE 6, BURST INCR, WSTRB all ones, WLAST
-set). The read ID is {slice within the port, tracker entry}, and the write ID
-is {slice within the port, pending-write index}. CACHE is 4'b0011 and PROT is
-3'b000. A slice has at most 28 reads outstanding. Reads and writes of one
-line are ordered by the block itself, as the table above says, so the memory
-needs no ordering between IDs.
+set). The read ID is {slice within the port, tracker entry}, and the write
+ID is {slice within the port, pending-write index}. CACHE is 4'b0011 and
+PROT is 3'b000. The reads and writes a slice may have outstanding are given
+under `Waiting for resources`_. Reads and writes of one line are ordered by
+the block itself, as the table above says, so the memory needs no ordering
+between IDs.
 
 Coherent I/O port
 -----------------
@@ -803,10 +906,15 @@ Configuration
 The four class masks and the I/O mask hold one bit per way in [15:0]. A write
 of a class mask with no bit set, or of an I/O mask with no bit or more than
 two bits set, is refused with PSLVERR and leaves the register as it was. So
-is a write of the reserved insertion mode 3. Every accepted write of a mask
-register, even one that writes the value already held, makes the slices
-reconsider every request that waits for a way in its set. The new mask takes
-effect in the cycle after the APB access phase.
+is a write of the reserved insertion mode 3. A new mask takes effect in the
+cycle after the APB access phase. In that cycle every accepted write of a
+mask register, even one that writes the value already held, wakes the oldest
+waiter of every set in every slice, whatever its class and whichever mask was
+written. Younger waiters keep their places until they are the oldest. A pass
+in the pipeline at that time that would park because no way is free or its
+line is locked takes another pass instead. A woken waiter that still finds
+no way parks again and counts again in the PARK event. How the masks apply to
+waiting requests is described under `Waiting for resources`_.
 
 For example, software can give class 0 the low eight ways and class 1 the
 high eight by writing 0x00FF to COS_MASK[0] and 0xFF00 to COS_MASK[1]. A write
