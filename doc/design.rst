@@ -599,6 +599,19 @@ completed exactly once and in cursor order, so the walk needs no record of
 what it has seen. The rescans cost pipeline cycles that, apart from the scan
 share, nothing else wanted.
 
+The scan grant is formed at the very end of the pass arbitration, which is
+too late to steer the cursor in the same cycle. The walker keeps the grant in
+``granted_reg`` and applies it one cycle later. The cursor registers hold the
+visit offered in the previous cycle, and the visit offered now is either that
+one or, after a grant, the next one, formed from registers alone. A rollback
+loads the pause counter ``backoff_reg`` with 1 (7 after a locked way), so in
+the cycle after a rollback no visit is offered and a grant taken in the
+rollback cycle does not step the cursor. That grant's scan is added to
+``discard_reg`` instead. The visit rate is unchanged, one per cycle while
+grants keep coming. The range check of a result compares the line with both
+ends through a tree of greater and equal bits, because the carry chain of a
+plain comparison is too slow in front of the rollback decision.
+
 Walk by address. The request register itself is the cursor. The start loads
 it with ``maint_first_line``, and each step adds one, with the valid bit set
 only when the slice hash (``HYL_SLICE_OF``) of the new line is this slice. A
@@ -612,7 +625,7 @@ holds commits with nothing to do.
 
 A walker is done when its cursor has passed the last visit, no scan is in
 flight, the request register is empty and all of its transactions have
-retired. It then starts the memory handler's fence and pulses
+retired. It starts the memory handler's fence in that cycle and pulses
 ``maint_done`` in the cycle after the fence reports.
 
 =================  ======  ==========  ============================================
@@ -758,6 +771,13 @@ flops a slice: the scan wait counter (4) and the form bit (1) are paid for by
 narrower scan counters (7 scans in flight instead of 8, 2 flops), a shorter
 pause after a locked way (7 cycles instead of 16, 2 flops) and the removal of
 ``maint_turn_reg`` (1).
+
+The register that holds the scan grant for a cycle (``granted_reg``) is paid
+for by the fence start, which is now decoded from the end of the walk instead
+of being registered, so the walker still has 76 flops. In the slice-only
+synthesis with fan-out repair the walker's worst register-to-register slack
+went from +68 ps (inclusive) and +63 ps (non-inclusive) to +455 ps and
++458 ps.
 
 ====================  =====  ==============================================
 Unit                  Flops  Registers

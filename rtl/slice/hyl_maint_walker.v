@@ -77,6 +77,7 @@ module hyl_maint_walker #(
   localparam [BACKOFF_W-1:0] BACKOFF_START = BACKOFF;
   localparam [`HYL_SLICE_W-1:0] MY_SLICE = SLICE_ID;
   localparam PLACES_W = SET_W + WAY_W;
+  localparam COMPARE_W = 64;
 
   // Lowest way of a mask at or above a given way, with a found flag on top
   function [WAY_W:0] first_way_from;
@@ -93,18 +94,43 @@ module hyl_maint_walker #(
     end
   endfunction
 
+  // Line compare as a tree of (greater, equal) pairs. A plain relational
+  // operator is built as a carry chain, which is too slow in front of the
+  // rollback decision.
+  function [1:0] line_compare;
+    input [`HYL_LINE_W-1:0] a;
+    input [`HYL_LINE_W-1:0] b;
+    reg [COMPARE_W-1:0] greater;
+    reg [COMPARE_W-1:0] equal;
+    integer span;
+    integer k;
+    begin
+      greater = {COMPARE_W{1'b0}};
+      equal = {COMPARE_W{1'b1}};
+      greater[`HYL_LINE_W-1:0] = a & ~b;
+      equal[`HYL_LINE_W-1:0] = ~(a ^ b);
+      for (span = 1; span < COMPARE_W; span = span * 2) begin
+        for (k = 0; k + span < COMPARE_W; k = k + 2 * span) begin
+          greater[k] = greater[k+span] || (equal[k+span] && greater[k]);
+          equal[k]   = equal[k+span] && equal[k];
+        end
+      end
+      line_compare = {greater[0], equal[0]};
+    end
+  endfunction
+
   reg [1:0] state_reg;
   reg cursor_filter_reg;
   reg [WAY_W-1:0] cursor_way_reg;
   reg [SET_W-1:0] cursor_set_reg;
   reg cursor_end_reg;
+  reg granted_reg;
   reg [SCAN_COUNT_W-1:0] scans_reg;
   reg [SCAN_COUNT_W-1:0] discard_reg;
   reg [TXN_COUNT_W-1:0] txns_reg;
   reg [BACKOFF_W-1:0] backoff_reg;
   reg request_valid_reg;
   reg [`HYL_LINE_W-1:0] request_line_reg;
-  reg fence_start_reg;
   reg done_reg;
   reg address_reg;
 
@@ -136,32 +162,40 @@ module hyl_maint_walker #(
   wire [SET_W-1:0] first_set = maint_range ? {SET_W{1'b0}} : maint_first_set;
   wire [SET_W-1:0] last_set = maint_range ? {SET_W{1'b1}} : maint_last_set;
 
-  // Cursor steps
+  // Cursor steps. The cursor register holds the visit offered last cycle, and a
+  // grant is taken into granted_reg and applied one cycle late. The grant
+  // comes from the end of the pass arbitration, too late for the step logic.
+  // A rollback loads the pause counter, which is how the cycle after it tells
+  // that the cursor was reloaded and must not step for a grant.
+  wire advance = granted_reg && (backoff_reg == {BACKOFF_W{1'b0}});
   wire [WAY_W:0] first_llc = first_way_from(llc_ways, {(WAY_W + 1) {1'b0}});
   wire [WAY_W:0] first_filter = first_way_from(filter_ways, {(WAY_W + 1) {1'b0}});
   wire [WAY_W:0] next_way = first_way_from(
       cursor_filter_reg ? filter_ways : llc_ways, {1'b0, cursor_way_reg} + 1'b1
   );
 
-  reg step_filter;
-  reg [WAY_W-1:0] step_way;
-  reg [SET_W-1:0] step_set;
-  reg step_end;
+  reg visit_filter;
+  reg [WAY_W-1:0] visit_way;
+  reg [SET_W-1:0] visit_set;
+  reg visit_end;
 
   always @(*) begin
-    step_filter = cursor_filter_reg;
-    step_way = cursor_way_reg;
-    step_set = cursor_set_reg + 1'b1;
-    step_end = 1'b0;
-    if (cursor_set_reg == last_set) begin
-      step_set = first_set;
-      if (next_way[WAY_W]) begin
-        step_way = next_way[WAY_W-1:0];
-      end else if (cursor_filter_reg && first_llc[WAY_W]) begin
-        step_filter = 1'b0;
-        step_way = first_llc[WAY_W-1:0];
-      end else begin
-        step_end = 1'b1;
+    visit_filter = cursor_filter_reg;
+    visit_way = cursor_way_reg;
+    visit_set = cursor_set_reg;
+    visit_end = cursor_end_reg;
+    if (advance) begin
+      visit_set = cursor_set_reg + 1'b1;
+      if (cursor_set_reg == last_set) begin
+        visit_set = first_set;
+        if (next_way[WAY_W]) begin
+          visit_way = next_way[WAY_W-1:0];
+        end else if (cursor_filter_reg && first_llc[WAY_W]) begin
+          visit_filter = 1'b0;
+          visit_way = first_llc[WAY_W-1:0];
+        end else begin
+          visit_end = 1'b1;
+        end
       end
     end
   end
@@ -170,7 +204,9 @@ module hyl_maint_walker #(
   wire txn_room = ({1'b0, txns_reg} + {{TXN_COUNT_W{1'b0}}, request_valid_reg}) < TXN_LIMIT;
   wire request_free = !request_valid_reg || m_maint_ready;
   wire result_live = s_scan_rsp_valid && (discard_reg == {SCAN_COUNT_W{1'b0}});
-  wire in_range = (s_scan_rsp_line >= maint_first_line) && (s_scan_rsp_line <= maint_last_line);
+  wire [1:0] above_first = line_compare(s_scan_rsp_line, maint_first_line);
+  wire [1:0] above_last = line_compare(s_scan_rsp_line, maint_last_line);
+  wire in_range = (above_first[1] || above_first[0]) && !above_last[1];
   wire selected = result_live && s_scan_rsp_hit && !s_scan_rsp_locked && (!maint_range || in_range);
   wire issue = selected && request_free && txn_room;
   wire back_locked = result_live && s_scan_rsp_locked;
@@ -184,14 +220,16 @@ module hyl_maint_walker #(
 
   wire scan_grant = m_scan_valid && m_scan_ready;
   wire request_taken = request_valid_reg && m_maint_ready;
-  wire [SCAN_COUNT_W-1:0] scans_next = scans_reg + {{(SCAN_COUNT_W - 1) {1'b0}}, scan_grant} -
+  wire [SCAN_COUNT_W-1:0] scans_flight = scans_reg + {{(SCAN_COUNT_W - 1) {1'b0}}, granted_reg};
+  wire [SCAN_COUNT_W-1:0] scans_next = scans_flight -
       {{(SCAN_COUNT_W - 1) {1'b0}}, s_scan_rsp_valid};
+  wire discard_late = granted_reg && !advance;
 
   wire address_step = (state_reg == STATE_WALK) && address_reg && !cursor_end_reg &&
       request_free && txn_room;
 
   wire walk_over = (state_reg == STATE_WALK) && cursor_end_reg &&
-      (scans_reg == {SCAN_COUNT_W{1'b0}}) && !request_valid_reg &&
+      !granted_reg && (scans_reg == {SCAN_COUNT_W{1'b0}}) && !request_valid_reg &&
       (txns_reg == {TXN_COUNT_W{1'b0}});
 
   always @(posedge clk) begin
@@ -201,17 +239,16 @@ module hyl_maint_walker #(
       cursor_way_reg    <= {WAY_W{1'b0}};
       cursor_set_reg    <= {SET_W{1'b0}};
       cursor_end_reg    <= 1'b1;
+      granted_reg       <= 1'b0;
       scans_reg         <= {SCAN_COUNT_W{1'b0}};
       discard_reg       <= {SCAN_COUNT_W{1'b0}};
       txns_reg          <= {TXN_COUNT_W{1'b0}};
       backoff_reg       <= {BACKOFF_W{1'b0}};
       request_valid_reg <= 1'b0;
-      fence_start_reg   <= 1'b0;
       done_reg          <= 1'b0;
       address_reg       <= 1'b0;
     end else begin
-      fence_start_reg <= 1'b0;
-      done_reg        <= 1'b0;
+      done_reg <= 1'b0;
 
       // Operation state
       case (state_reg)
@@ -225,8 +262,7 @@ module hyl_maint_walker #(
         end
         STATE_WALK: begin
           if (walk_over) begin
-            state_reg       <= STATE_FENCE;
-            fence_start_reg <= 1'b1;
+            state_reg <= STATE_FENCE;
           end
         end
         STATE_FENCE: begin
@@ -262,24 +298,31 @@ module hyl_maint_walker #(
         cursor_way_reg    <= s_scan_rsp_way;
         cursor_set_reg    <= s_scan_rsp_set;
         cursor_end_reg    <= 1'b0;
-      end else if (scan_grant) begin
-        cursor_filter_reg <= step_filter;
-        cursor_way_reg    <= step_way;
-        cursor_set_reg    <= step_set;
-        cursor_end_reg    <= step_end;
+      end else begin
+        cursor_filter_reg <= visit_filter;
+        cursor_way_reg    <= visit_way;
+        cursor_set_reg    <= visit_set;
+        cursor_end_reg    <= visit_end;
       end
 
-      // Scans in flight, and those issued past a rolled-back visit
-      scans_reg <= scans_next;
+      // Scans in flight, and those issued past a rolled-back visit. A grant in
+      // the cycle of a rollback is counted as discarded in the next cycle.
+      granted_reg <= scan_grant;
+      scans_reg   <= scans_next;
       if (rollback) begin
         discard_reg <= scans_next;
-      end else if (s_scan_rsp_valid && (discard_reg != {SCAN_COUNT_W{1'b0}})) begin
-        discard_reg <= discard_reg - 1'b1;
+      end else begin
+        discard_reg <= discard_reg -
+            {{(SCAN_COUNT_W - 1) {1'b0}}, s_scan_rsp_valid && (discard_reg != {SCAN_COUNT_W{1'b0}})} +
+            {{(SCAN_COUNT_W - 1) {1'b0}}, discard_late};
       end
 
-      // A locked way is tried again after a pause
+      // A locked way is tried again after a pause, and any other rollback
+      // waits one cycle
       if (back_locked) begin
         backoff_reg <= BACKOFF_START;
+      end else if (rollback) begin
+        backoff_reg <= {{(BACKOFF_W - 1) {1'b0}}, 1'b1};
       end else if (backoff_reg != {BACKOFF_W{1'b0}}) begin
         backoff_reg <= backoff_reg - 1'b1;
       end
@@ -311,17 +354,17 @@ module hyl_maint_walker #(
 
   // No visit starts while a transaction waits for its tracker entry
   assign m_scan_valid = (state_reg == STATE_WALK) && !address_reg && init_done &&
-      !cursor_end_reg && (scans_reg < SCAN_LIMIT) && (backoff_reg == {BACKOFF_W{1'b0}}) &&
+      !visit_end && (scans_flight < SCAN_LIMIT) && (backoff_reg == {BACKOFF_W{1'b0}}) &&
       txn_room && !request_valid_reg;
-  assign m_scan_set = cursor_set_reg;
-  assign m_scan_way = cursor_way_reg;
-  assign m_scan_filter = cursor_filter_reg;
+  assign m_scan_set = visit_set;
+  assign m_scan_way = visit_way;
+  assign m_scan_filter = visit_filter;
 
   assign m_maint_valid = request_valid_reg;
   assign m_maint_line = request_line_reg;
   assign m_maint_flush = maint_flush;
 
-  assign m_fence_start = fence_start_reg;
+  assign m_fence_start = walk_over;
   assign maint_done = done_reg;
 
 endmodule
