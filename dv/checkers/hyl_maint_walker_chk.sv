@@ -30,6 +30,7 @@ module hyl_maint_walker_chk #(
     input logic                   s_maint_retire,
     input logic                   m_fence_start,
     input logic                   s_fence_done,
+    input logic                   rollback,
     input logic [            1:0] state_reg,
     input logic                   address_reg,
     input logic [            7:0] scans_reg,
@@ -74,6 +75,12 @@ module hyl_maint_walker_chk #(
   a_scan_rsp_expected :
   assert property (@(posedge clk) disable iff (rst) s_scan_rsp_valid |-> scans_reg != 0)
   else $error("hyl_maint_walker: scan result without a scan in flight");
+
+  // The cursor steps a cycle after its grant, so no visit is offered in the
+  // cycle after a rollback, whose grant must not step the reloaded cursor
+  a_pause_after_rollback :
+  assert property (@(posedge clk) disable iff (rst) rollback |=> !m_scan_valid)
+  else $error("hyl_maint_walker: visit offered right after a rollback");
 
   a_scan_idle :
   assert property (@(posedge clk) disable iff (rst) m_scan_valid |-> state_reg != STATE_IDLE)
@@ -173,6 +180,7 @@ bind hyl_maint_walker hyl_maint_walker_chk #(
     .s_maint_retire   (s_maint_retire),
     .m_fence_start    (m_fence_start),
     .s_fence_done     (s_fence_done),
+    .rollback         (rollback),
     .state_reg        (state_reg),
     .address_reg      (address_reg),
     .scans_reg        (8'(scans_reg)),

@@ -97,7 +97,7 @@ module hyl_maint_walker #(
   // Line compare as a tree of (greater, equal) pairs. A plain relational
   // operator is built as a carry chain, which is too slow in front of the
   // rollback decision.
-  function [1:0] line_compare;
+  function line_greater;
     input [`HYL_LINE_W-1:0] a;
     input [`HYL_LINE_W-1:0] b;
     reg [COMPARE_W-1:0] greater;
@@ -115,7 +115,7 @@ module hyl_maint_walker #(
           equal[k]   = equal[k+span] && equal[k];
         end
       end
-      line_compare = {greater[0], equal[0]};
+      line_greater = greater[0];
     end
   endfunction
 
@@ -204,9 +204,11 @@ module hyl_maint_walker #(
   wire txn_room = ({1'b0, txns_reg} + {{TXN_COUNT_W{1'b0}}, request_valid_reg}) < TXN_LIMIT;
   wire request_free = !request_valid_reg || m_maint_ready;
   wire result_live = s_scan_rsp_valid && (discard_reg == {SCAN_COUNT_W{1'b0}});
-  wire [1:0] above_first = line_compare(s_scan_rsp_line, maint_first_line);
-  wire [1:0] above_last = line_compare(s_scan_rsp_line, maint_last_line);
-  wire in_range = (above_first[1] || above_first[0]) && !above_last[1];
+  wire in_range = !line_greater(
+      maint_first_line, s_scan_rsp_line
+  ) && !line_greater(
+      s_scan_rsp_line, maint_last_line
+  );
   wire selected = result_live && s_scan_rsp_hit && !s_scan_rsp_locked && (!maint_range || in_range);
   wire issue = selected && request_free && txn_room;
   wire back_locked = result_live && s_scan_rsp_locked;
