@@ -41,6 +41,16 @@ Data buffer       ``hyl_data_buffer``                       48 line slots in reg
 Memory handler    ``hyl_mem_handler``                       Memory reads, writeback buffer, pending writes
 ================  ========================================  ==================================================
 
+``hyl_slice`` holds the tracker, the data array and buffer, the memory
+handler, the maintenance walker, the event pulses and the verification hooks.
+The tag pipeline, the coherence engine, the replacement logic and the tag and
+replacement SRAMs sit one level down in ``hyl_slice_pipe`` (instance
+``u_pipe``), so the slice file stays short. The ports of ``hyl_slice_pipe``
+carry the tag pipeline's own port names, and a new signal between the tracker
+and the tag pipeline is passed through it under the same name. Hierarchical
+paths into these units therefore start with ``u_slice.u_pipe``, for example
+``u_slice.u_pipe.u_tag_pipe.d_cand_reg``.
+
 A transaction is a short series of passes through the tag pipeline. Between
 passes it sits in its tracker entry and waits for events (snoop responses,
 memory data, a predecessor retiring). Every decision that reads or writes

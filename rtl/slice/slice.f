@@ -10,4 +10,5 @@ rtl/slice/hyl_filter_pipe.v
 rtl/slice/hyl_tag_pipe.v
 rtl/slice/hyl_tracker_entry.v
 rtl/slice/hyl_tracker.v
+rtl/slice/hyl_slice_pipe.v
 rtl/slice/hyl_slice.v

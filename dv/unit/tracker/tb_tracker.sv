@@ -604,7 +604,7 @@ module tb_tracker;
       if (dut.w_valid && dut.w_retry && !dut.w_hold) retries++;
       if (dut.w_valid && (dut.w_kind == 3'd4)) victim_reads++;
       if (dut.w_valid && (dut.w_kind == 3'd5)) fixups++;
-      if (dut.job1_valid) back_invalidations++;
+      if (dut.u_pipe.job1_valid) back_invalidations++;
       if (s_req_valid && s_req_ready) request_cycle[s_req_flit[`HYL_REQ_W+:3]] = cycle;
       if (m_ddat_valid && !m_ddat_flit[`HYL_DDAT_BEAT]) begin
         automatic int latency = cycle - request_cycle[m_ddat_flit[2:0]];
@@ -626,25 +626,25 @@ module tb_tracker;
 
   always @(posedge clk) begin
     if (!rst) begin
-      if (dut.u_tag_pipe.u_arb.scan_urgent) begin
+      if (dut.u_pipe.u_tag_pipe.u_arb.scan_urgent) begin
         urgent_cycles++;
-        if (dut.u_tag_pipe.u_arb.class_take[2])
+        if (dut.u_pipe.u_tag_pipe.u_arb.class_take[2])
           fail("a request pass went ahead of a scan that had waited 16 cycles");
       end
-      if (dut.u_tag_pipe.u_arb.scan_grant) scan_grants++;
+      if (dut.u_pipe.u_tag_pipe.u_arb.scan_grant) scan_grants++;
       // After 16 cycles of waiting the scan is urgent, and an urgent scan
       // that is eligible takes any cycle that no completion or writeback takes
-      if (dut.u_tag_pipe.u_arb.scan_grant || !dut.u_tag_pipe.u_arb.scan_want) begin
+      if (dut.u_pipe.u_tag_pipe.u_arb.scan_grant || !dut.u_pipe.u_tag_pipe.u_arb.scan_want) begin
         scan_wait = 0;
       end else begin
         scan_wait++;
         if (scan_wait > scan_wait_max) scan_wait_max = scan_wait;
-        if ((scan_wait > 16) && !dut.u_tag_pipe.u_arb.scan_urgent)
+        if ((scan_wait > 16) && !dut.u_pipe.u_tag_pipe.u_arb.scan_urgent)
           fail($sformatf("scan waited %0d cycles and is not urgent", scan_wait));
       end
-      if (dut.u_tag_pipe.u_arb.scan_urgent && dut.u_tag_pipe.u_arb.scan_eligible &&
-          !dut.u_tag_pipe.u_arb.class_any[0] && !dut.u_tag_pipe.u_arb.class_any[1] &&
-          !dut.u_tag_pipe.u_arb.scan_grant)
+      if (dut.u_pipe.u_tag_pipe.u_arb.scan_urgent && dut.u_pipe.u_tag_pipe.u_arb.scan_eligible &&
+          !dut.u_pipe.u_tag_pipe.u_arb.class_any[0] && !dut.u_pipe.u_tag_pipe.u_arb.class_any[1] &&
+          !dut.u_pipe.u_tag_pipe.u_arb.scan_grant)
         fail("an urgent scan was passed over in a free cycle");
       if (dut.u_tracker.s_maint_valid) begin
         if (s_req_ready) fail("request taken while a maintenance transaction waits");

@@ -35,6 +35,7 @@ rtl/slice/hyl_maint_walker.v
 rtl/slice/hyl_tag_pipe.v
 rtl/slice/hyl_tracker_entry.v
 rtl/slice/hyl_tracker.v
+rtl/slice/hyl_slice_pipe.v
 rtl/slice/hyl_slice.v
 dv/checkers/hyl_tracker_chk.sv
 dv/checkers/hyl_tag_pipe_chk.sv
