@@ -134,7 +134,8 @@ cycle (S1) and the data cycle (S2).
 =====  ==========  =======================================================================
 Cycle  Stage       Work
 =====  ==========  =======================================================================
-A      Arbitrate   ``hyl_tag_arb`` picks one requester, combinationally from the entries
+A      Arbitrate   ``hyl_tag_arb`` picks one requester from the entries' requests and
+                   its registered blocked bits
 S1     SRAM 1      Tag columns and replacement row of the bank read, locked-way mask and
                    set waiters formed, line list joined, entry fields read
 S2     SRAM 2      16-way compare, hit way's tag entry selected, per-way valid, dirty,
@@ -164,6 +165,29 @@ A requester is skipped in a cycle in any of these cases.
 - It is a data read (or write) and another read (or write) was granted in the
   previous cycle, because the data array has one read path and one write
   path, each moving one beat per cycle whatever the bank.
+
+Most of the same-set rule is evaluated one cycle ahead, so that the
+arbitration cycle sees one flop per requester instead of four set compares.
+Each requester has a blocked bit in the arbiter. In every cycle it is loaded
+with a compare of the set the requester will hold in the next cycle
+(``req_set_next`` from the tracker, which is the allocated line's set in the
+cycle of an allocation) against the sets now in S1, S2 and D, which are the
+sets that will be in S2, D and W when the bit is used. The pass in S1 was
+granted in the previous cycle, and its set is still compared in the
+arbitration cycle, one compare per requester. The compares read a copy of
+the S1 set that the arbiter loads on each grant, so that the other loads of
+the S1 line register (lock mask, set waiters, SRAM address) stay off the
+grant path. Folding the S1 pass into the blocked bit as well would need the
+set of the pass being granted, and that compare would put the whole grant in
+front of the blocked flops, which missed the clock by about 200 ps. The walker's scan set is not known a
+cycle ahead, so the scan compares its set with all four stages directly. The
+checker bound to ``hyl_tag_arb`` asserts that the blocked bit of every
+requester that wants a pass equals the direct compare with S2, D and W.
+
+The grant is one-hot, so the granted pass's ID, line, kind, bank and data
+use are formed as one OR reduction per bit over the granted requesters. A
+loop that overwrites the ID on each set grant bit would synthesize to a
+priority chain nine cells deep.
 
 Data bank reservations are an eight-bit shift register per bank. A read is
 commanded from decide (three cycles after arbitration) and holds its bank in

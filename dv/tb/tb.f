@@ -25,6 +25,7 @@ dv/checkers/hyl_mem_handler_chk.sv
 dv/checkers/hyl_rr_arb_chk.sv
 dv/checkers/hyl_snoop_filter_chk.sv
 dv/checkers/hyl_tag_pipe_chk.sv
+dv/checkers/hyl_tag_arb_chk.sv
 dv/checkers/hyl_tracker_chk.sv
 
 dv/checkers/hyl_fifo_fv_chk.sv

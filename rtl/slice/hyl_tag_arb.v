@@ -22,6 +22,7 @@ module hyl_tag_arb #(
     input wire [          2*NUM_REQ-1:0] req_class,
     input wire [`HYL_DUSE_W*NUM_REQ-1:0] req_duse,
     input wire [      SET_W*NUM_REQ-1:0] req_set,
+    input wire [      SET_W*NUM_REQ-1:0] req_set_next,
 
     // Maintenance scan
     input  wire             scan_want,
@@ -36,7 +37,7 @@ module hyl_tag_arb #(
 
     output wire                 grant_valid,
     output wire [  NUM_REQ-1:0] grant,
-    output reg  [`HYL_ID_W-1:0] grant_id,
+    output wire [`HYL_ID_W-1:0] grant_id,
 
     // A data array write is commanded three cycles from now
     output wire write_in_3
@@ -72,8 +73,7 @@ module hyl_tag_arb #(
   reg [RES_W-1:0] bank_res_now[0:3];
   wire [RES_W-1:0] write_res_now = write_res_reg |
       (last_write_reg ? (WRITE_CMD >> 1) : {RES_W{1'b0}});
-  wire [RES_W-1:0] read_res_now = read_res_reg |
-      (last_read_reg ? (READ_CMD >> 1) : {RES_W{1'b0}});
+  wire [RES_W-1:0] read_res_now = read_res_reg | (last_read_reg ? (READ_CMD >> 1) : {RES_W{1'b0}});
   always @(*) begin
     for (bank = 0; bank < 4; bank = bank + 1) begin
       bank_res_now[bank] = bank_res_reg[bank];
@@ -88,17 +88,50 @@ module hyl_tag_arb #(
     end
   end
 
+  // Same-set rule, one cycle ahead. Next cycle the passes now in S1, S2 and
+  // decide sit in S2, decide and write. Each requester compares its next set
+  // with those three and keeps the result in one flop. The pass now in S1
+  // was granted last cycle, and its set is compared directly, because a
+  // compare with the set being granted would put the whole grant in front of
+  // the blocked flops.
+  wire [NUM_REQ-1:0] blocked_next;
+  reg  [NUM_REQ-1:0] blocked_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      blocked_reg <= {NUM_REQ{1'b0}};
+    end else begin
+      blocked_reg <= blocked_next;
+    end
+  end
+
+  // The S1 compares read a copy of the granted set kept here, so that the
+  // fan-out of the S1 line register (lock mask, set waiters, SRAM address)
+  // stays off the grant path. It is used only while S1 holds a pass.
+  wire [SET_W-1:0] grant_set;
+  reg  [SET_W-1:0] s1_set_reg;
+
+  always @(posedge clk) begin
+    if (grant_valid) begin
+      s1_set_reg <= grant_set;
+    end
+  end
+
   genvar r;
   genvar f;
   generate
     for (r = 0; r < NUM_REQ; r = r + 1) begin : g_req
       wire [SET_W-1:0] set = req_set[r*SET_W+:SET_W];
+      wire [SET_W-1:0] set_next = req_set_next[r*SET_W+:SET_W];
       wire [1:0] req_bank = set[1:0];
       wire [`HYL_DUSE_W-1:0] use_kind = req_duse[r*`HYL_DUSE_W+:`HYL_DUSE_W];
-      wire [3:0] set_match;
-      for (f = 0; f < 4; f = f + 1) begin : g_flight
-        assign set_match[f] = flight_valid[f] && (flight_set[f*SET_W+:SET_W] == set);
+      wire [2:0] ahead_match;
+      for (f = 0; f < 3; f = f + 1) begin : g_ahead
+        assign ahead_match[f] = flight_valid[f] && (flight_set[f*SET_W+:SET_W] == set_next);
       end
+      assign blocked_next[r] = |ahead_match;
+      wire s1_match = flight_valid[0] && (s1_set_reg == set);
+
       wire tag_bank_busy = decide_valid && (decide_bank == req_bank);
       // Commands of one kind also keep a cycle apart, because each moves its
       // two beats through one buffer port in consecutive cycles
@@ -108,12 +141,13 @@ module hyl_tag_arb #(
           ((bank_res_now[req_bank] & READ_BUSY) != {RES_W{1'b0}})) ||
           ((use_kind == `HYL_DUSE_WRITE) &&
           ((bank_res_now[req_bank] & WRITE_BUSY) != {RES_W{1'b0}}));
-      assign eligible[r] = enable && req_want[r] && !(|set_match) && !tag_bank_busy &&
-          !data_bank_busy && !command_busy;
+      assign eligible[r] = enable && req_want[r] && !blocked_reg[r] && !s1_match &&
+          !tag_bank_busy && !data_bank_busy && !command_busy;
     end
   endgenerate
 
-  // Scans obey the same-set and tag-bank rules only
+  // Scans obey the same-set and tag-bank rules only. The walker's set is not
+  // known a cycle ahead, so the scan compares with the sets in flight now.
   wire [3:0] scan_set_match;
   generate
     for (f = 0; f < 4; f = f + 1) begin : g_scan_flight
@@ -124,7 +158,7 @@ module hyl_tag_arb #(
       !(decide_valid && (decide_bank == scan_set[1:0]));
 
   // Classes by priority
-  reg [NUM_REQ-1:0] class_req  [0:2];
+  reg [NUM_REQ-1:0] class_req[0:2];
   reg [NUM_REQ-1:0] senior_req;
   always @(*) begin
     for (req = 0; req < NUM_REQ; req = req + 1) begin
@@ -211,31 +245,42 @@ module hyl_tag_arb #(
     end
   end
 
+  // Granted pass's ID, set and data use. The grant is one-hot, so every field
+  // is an OR over the requesters, one reduction per bit, and no priority
+  // chain forms. A scan's grant leaves the requester grant all zero.
   localparam [`HYL_ID_W-1:0] SCAN_ID = NUM_REQ;
 
-  always @(*) begin
-    grant_id = scan_grant ? SCAN_ID : {`HYL_ID_W{1'b0}};
-    for (req = 0; req < NUM_REQ; req = req + 1) begin
-      if (grant[req]) begin
-        grant_id = req[`HYL_ID_W-1:0];
+  wire [`HYL_DUSE_W-1:0] grant_use;
+  genvar bit_index;
+  generate
+    for (bit_index = 0; bit_index < `HYL_ID_W; bit_index = bit_index + 1) begin : g_id_bit
+      wire [NUM_REQ-1:0] has_bit;
+      for (r = 0; r < NUM_REQ; r = r + 1) begin : g_source
+        localparam [`HYL_ID_W-1:0] ID = r;
+        assign has_bit[r] = ID[bit_index];
       end
+      assign grant_id[bit_index] = (|(grant & has_bit)) || (scan_grant && SCAN_ID[bit_index]);
     end
-  end
 
-  // Granted pass's bank and data use. The grant is one-hot, so an OR of the
-  // granted fields replaces a priority chain.
-  reg [1:0] grant_bank;
-  reg [`HYL_DUSE_W-1:0] grant_use;
-  always @(*) begin
-    grant_bank = 2'd0;
-    grant_use  = `HYL_DUSE_NONE;
-    for (req = 0; req < NUM_REQ; req = req + 1) begin
-      if (grant[req]) begin
-        grant_bank = grant_bank | req_set[req*SET_W+:2];
-        grant_use  = grant_use | req_duse[req*`HYL_DUSE_W+:`HYL_DUSE_W];
+    for (bit_index = 0; bit_index < SET_W; bit_index = bit_index + 1) begin : g_set_bit
+      wire [NUM_REQ-1:0] column;
+      for (r = 0; r < NUM_REQ; r = r + 1) begin : g_source
+        assign column[r] = req_set[r*SET_W+bit_index];
       end
+      assign grant_set[bit_index] = (|(grant & column)) || (scan_grant && scan_set[bit_index]);
     end
-  end
+
+    for (bit_index = 0; bit_index < `HYL_DUSE_W; bit_index = bit_index + 1) begin : g_use_bit
+      wire [NUM_REQ-1:0] column;
+      for (r = 0; r < NUM_REQ; r = r + 1) begin : g_source
+        assign column[r] = req_duse[r*`HYL_DUSE_W+bit_index];
+      end
+      assign grant_use[bit_index] = |(grant & column);
+    end
+  endgenerate
+
+  // A scan uses no data bank, so its set bits do no harm here
+  wire [1:0] grant_bank = grant_set[1:0];
 
   always @(*) begin
     for (bank = 0; bank < 4; bank = bank + 1) begin

@@ -29,6 +29,7 @@ module hyl_tag_pipe #(
     input  wire [`HYL_DUSE_W*40-1:0] req_duse,
     input  wire [`HYL_PASS_W*40-1:0] req_kind,
     input  wire [`HYL_LINE_W*40-1:0] req_line,
+    input  wire [      SET_W*40-1:0] req_set_next,
     input  wire [              39:0] req_set_member,
     input  wire [              31:0] ent_holds,
     input  wire [ `HYL_WAY_W*32-1:0] ent_way,
@@ -76,6 +77,7 @@ module hyl_tag_pipe #(
     // Decide stage, to and from the coherence engine
     output wire [   `HYL_PASS_W-1:0] d_kind,
     output wire [               2:0] d_op,
+    output wire [         SET_W-1:0] d_set,
     output wire [  `HYL_AGENT_W-1:0] d_agent,
     output wire                      d_head,
     output wire                      d_hit,
@@ -477,6 +479,7 @@ module hyl_tag_pipe #(
       .req_class(req_class),
       .req_duse(arb_duse),
       .req_set(req_sets),
+      .req_set_next(req_set_next),
       .scan_want(s_scan_valid),
       .scan_set(s_scan_set),
       .scan_grant(scan_grant),
@@ -494,9 +497,8 @@ module hyl_tag_pipe #(
 
   assign s_scan_ready = scan_grant;
 
-  reg [`HYL_LINE_W-1:0] arb_line;
-  reg [`HYL_PASS_W-1:0] arb_kind;
-  integer req;
+  wire [`HYL_LINE_W-1:0] arb_line;
+  wire [`HYL_PASS_W-1:0] arb_kind;
 
   genvar g;
   generate
@@ -505,22 +507,36 @@ module hyl_tag_pipe #(
     end
   endgenerate
 
-  always @(*) begin
-    arb_line = {`HYL_LINE_W{1'b0}};
-    arb_kind = `HYL_PASS_REQ;
-    if (scan_grant) begin
-      arb_line[SET_W-1:0] = s_scan_set;
-      arb_line[SCAN_WAY_LSB+:`HYL_WAY_W] = s_scan_way;
-      arb_line[SCAN_FILTER_BIT] = s_scan_filter && (INCLUSIVE == 0);
-      arb_kind = `HYL_PASS_SCAN;
-    end
-    for (req = 0; req < 40; req = req + 1) begin
-      if (arb_grant[req]) begin
-        arb_line = arb_line | req_line[req*`HYL_LINE_W+:`HYL_LINE_W];
-        arb_kind = arb_kind | req_kind[req*`HYL_PASS_W+:`HYL_PASS_W];
+  // Granted line and kind as an OR over the one-hot grant, one reduction per
+  // bit. A scan carries its way and array above its set.
+  wire [`HYL_LINE_W-1:0] scan_line;
+  assign scan_line[SET_W-1:0] = s_scan_set;
+  assign scan_line[SCAN_WAY_LSB+:`HYL_WAY_W] = s_scan_way;
+  assign scan_line[SCAN_FILTER_BIT] = s_scan_filter && (INCLUSIVE == 0);
+  assign scan_line[`HYL_LINE_W-1:SCAN_FILTER_BIT+1] = {(`HYL_LINE_W - SCAN_FILTER_BIT - 1) {1'b0}};
+
+  localparam [`HYL_PASS_W-1:0] KIND_SCAN = `HYL_PASS_SCAN;
+  localparam [`HYL_PASS_W-1:0] KIND_NONE = `HYL_PASS_REQ;
+
+  genvar field_bit;
+  generate
+    for (field_bit = 0; field_bit < `HYL_LINE_W; field_bit = field_bit + 1) begin : g_line_bit
+      wire [39:0] column;
+      for (g = 0; g < 40; g = g + 1) begin : g_source
+        assign column[g] = req_line[g*`HYL_LINE_W+field_bit];
       end
+      assign arb_line[field_bit] = (|(arb_grant & column)) || (scan_grant && scan_line[field_bit]);
     end
-  end
+
+    for (field_bit = 0; field_bit < `HYL_PASS_W; field_bit = field_bit + 1) begin : g_kind_bit
+      wire [39:0] column;
+      for (g = 0; g < 40; g = g + 1) begin : g_source
+        assign column[g] = req_kind[g*`HYL_PASS_W+field_bit];
+      end
+      assign arb_kind[field_bit] = (|(arb_grant & column)) ||
+          (scan_grant ? KIND_SCAN[field_bit] : KIND_NONE[field_bit]);
+    end
+  endgenerate
 
   // S1: lock mask and set waiters of the pass's set. The non-inclusive build
   // leaves out the pass's own entry, which may come back holding a way.
@@ -618,6 +634,7 @@ module hyl_tag_pipe #(
   // Decide
   assign d_kind         = d_kind_reg;
   assign d_op           = d_op_reg;
+  assign d_set          = d_line_reg[SET_W-1:0];
   assign d_agent        = d_agent_reg;
   assign d_head         = d_head_reg;
   assign d_hit          = d_hit_reg;

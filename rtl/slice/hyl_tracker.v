@@ -92,6 +92,7 @@ module hyl_tracker #(
     output wire [`HYL_DUSE_W*40-1:0] req_duse,
     output wire [`HYL_PASS_W*40-1:0] req_kind,
     output wire [`HYL_LINE_W*40-1:0] req_line,
+    output wire [      SET_W*40-1:0] req_set_next,
     output wire [              39:0] req_set_member,
     output wire [              31:0] ent_holds,
     output wire [ `HYL_WAY_W*32-1:0] ent_way,
@@ -1031,6 +1032,7 @@ module hyl_tracker #(
       assign req_want[g] = entry_want[g] && !slot_hold[g];
       assign req_class[g*2+:2] = senior[g] ? 2'd3 : entry_class[g*2+:2];
       assign req_line[g*`HYL_LINE_W+:`HYL_LINE_W] = e_line[g];
+      assign req_set_next[g*SET_W+:SET_W] = alloc_here ? alloc_line[SET_W-1:0] : e_line[g][SET_W-1:0];
       assign req_set_member[g] = e_member[g] && (e_reason[g] == `HYL_WAIT_SET);
       if (g < NUM_ENT) begin : g_lock
         assign ent_holds[g] = e_holds[g];

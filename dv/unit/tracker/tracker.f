@@ -38,6 +38,7 @@ rtl/slice/hyl_tracker.v
 rtl/slice/hyl_slice.v
 dv/checkers/hyl_tracker_chk.sv
 dv/checkers/hyl_tag_pipe_chk.sv
+dv/checkers/hyl_tag_arb_chk.sv
 dv/checkers/hyl_coh_engine_chk.sv
 dv/unit/tracker/tb_tracker.sv
 
