@@ -96,24 +96,13 @@ module hyl_tag_arb #(
   // the blocked flops.
   wire [NUM_REQ-1:0] blocked_next;
   reg  [NUM_REQ-1:0] blocked_reg;
+  wire [  SET_W-1:0] s1_set = flight_set[SET_W-1:0];
 
   always @(posedge clk) begin
     if (rst) begin
       blocked_reg <= {NUM_REQ{1'b0}};
     end else begin
       blocked_reg <= blocked_next;
-    end
-  end
-
-  // The S1 compares read a copy of the granted set kept here, so that the
-  // fan-out of the S1 line register (lock mask, set waiters, SRAM address)
-  // stays off the grant path. It is used only while S1 holds a pass.
-  wire [SET_W-1:0] grant_set;
-  reg  [SET_W-1:0] s1_set_reg;
-
-  always @(posedge clk) begin
-    if (grant_valid) begin
-      s1_set_reg <= grant_set;
     end
   end
 
@@ -130,7 +119,7 @@ module hyl_tag_arb #(
         assign ahead_match[f] = flight_valid[f] && (flight_set[f*SET_W+:SET_W] == set_next);
       end
       assign blocked_next[r] = |ahead_match;
-      wire s1_match = flight_valid[0] && (s1_set_reg == set);
+      wire s1_match = flight_valid[0] && (s1_set == set);
 
       wire tag_bank_busy = decide_valid && (decide_bank == req_bank);
       // Commands of one kind also keep a cycle apart, because each moves its
@@ -245,11 +234,12 @@ module hyl_tag_arb #(
     end
   end
 
-  // Granted pass's ID, set and data use. The grant is one-hot, so every field
+  // Granted pass's ID, bank and data use. The grant is one-hot, so every field
   // is an OR over the requesters, one reduction per bit, and no priority
   // chain forms. A scan's grant leaves the requester grant all zero.
   localparam [`HYL_ID_W-1:0] SCAN_ID = NUM_REQ;
 
+  wire [            1:0] grant_bank;
   wire [`HYL_DUSE_W-1:0] grant_use;
   genvar bit_index;
   generate
@@ -262,12 +252,12 @@ module hyl_tag_arb #(
       assign grant_id[bit_index] = (|(grant & has_bit)) || (scan_grant && SCAN_ID[bit_index]);
     end
 
-    for (bit_index = 0; bit_index < SET_W; bit_index = bit_index + 1) begin : g_set_bit
+    for (bit_index = 0; bit_index < 2; bit_index = bit_index + 1) begin : g_bank_bit
       wire [NUM_REQ-1:0] column;
       for (r = 0; r < NUM_REQ; r = r + 1) begin : g_source
         assign column[r] = req_set[r*SET_W+bit_index];
       end
-      assign grant_set[bit_index] = (|(grant & column)) || (scan_grant && scan_set[bit_index]);
+      assign grant_bank[bit_index] = |(grant & column);
     end
 
     for (bit_index = 0; bit_index < `HYL_DUSE_W; bit_index = bit_index + 1) begin : g_use_bit
@@ -278,9 +268,6 @@ module hyl_tag_arb #(
       assign grant_use[bit_index] = |(grant & column);
     end
   endgenerate
-
-  // A scan uses no data bank, so its set bits do no harm here
-  wire [1:0] grant_bank = grant_set[1:0];
 
   always @(*) begin
     for (bank = 0; bank < 4; bank = bank + 1) begin
