@@ -176,7 +176,7 @@ Cover input            Slice signal                          Use
 ``pass_reason``        ``u_tracker.w_final_reason``          SET, WB or SNPQ
 ``pass_id``            ``u_tracker.w_id``                    Entry of the pass
 ``set_waiters``        ``u_tracker.req_set_member``          Entries waiting on a set
-``decide_candidates``  ``u_tag_pipe.d_cand_reg``             Allowed and unlocked ways
+``decide_candidates``  ``u_tag_pipe.repl_cand``              Allowed and unlocked ways
 ``wake_update``        ``wake_update``                       Mask write or filter wake
 ``wb_free``            ``u_mem_handler.wb_free``             Free writeback buffer entries
 =====================  ====================================  =================================

@@ -31,8 +31,9 @@ Unit              Modules                                   Job
 ================  ========================================  ==================================================
 Tracker           ``hyl_tracker``, ``hyl_tracker_entry``    32 request entries, 8 writeback slots, line lists,
                                                             wait queues, read-data and response senders
-Tag pipeline      ``hyl_tag_pipe``, ``hyl_tag_arb``         Pass arbitration, tag and replacement SRAMs,
-                                                            compare, decide, write, victim re-read
+Tag pipeline      ``hyl_tag_pipe``, ``hyl_tag_arb``,        Pass arbitration, tag and replacement SRAMs,
+                  ``hyl_tag_front``, ``hyl_tag_lookup``,    compare, decide, write, victim re-read
+                  ``hyl_tag_write``
 Replacement       ``hyl_repl``                              RRPV update, DRRIP selector, victim choice
 Coherence engine  ``hyl_coh_engine``, ``hyl_presence``      Action per pass, presence update, snoop job queue
 Snoop filter      ``hyl_snoop_filter``                      Private-line presence of the non-inclusive build
@@ -148,6 +149,15 @@ V      Victim      Victim's tag entry rebuilt into its line, back-invalidation j
 W+4    Commit      Commit hook pulsed with the data read's error status
 =====  ==========  =======================================================================
 
+``hyl_tag_pipe`` holds the arbiter and, in the non-inclusive build, the
+snoop filter side, and connects three stage modules. ``hyl_tag_front``
+selects the granted line and kind and holds S1 with its lock mask, set
+waiters and allowed ways. ``hyl_tag_lookup`` holds S2 and decide.
+``hyl_tag_write`` holds the write and victim stages, the commit delay line,
+the initialization walk and the SRAM port muxes. The tag and line
+conversions (``tag_of`` and ``line_of``) are kept in ``hyl_tag_fields.vh``,
+which the modules that need them include.
+
 The arbiter has three classes in fixed priority: completions (``SNPDONE``,
 ``FILL``, ``VICT`` and ``FIX`` passes) first, then writeback slots
 (``EVICT``), then first passes of requests (``REQ``). Inside a class it is
@@ -174,12 +184,12 @@ with a compare of the set the requester will hold in the next cycle
 cycle of an allocation) against the sets now in S1, S2 and D, which are the
 sets that will be in S2, D and W when the bit is used. The pass in S1 was
 granted in the previous cycle, and its set is still compared in the
-arbitration cycle, one compare per requester. The compares read a copy of
-the S1 set that the arbiter loads on each grant, so that the other loads of
-the S1 line register (lock mask, set waiters, SRAM address) stay off the
-grant path. Folding the S1 pass into the blocked bit as well would need the
-set of the pass being granted, and that compare would put the whole grant in
-front of the blocked flops, which missed the clock by about 200 ps. The walker's scan set is not known a
+arbitration cycle, one compare per requester against the S1 line register.
+Folding it into the blocked bit as well would need the set of the pass being
+granted, and that compare would put the whole grant in front of the blocked
+flops, which missed the clock by about 200 ps in a slice-only run. A copy of
+the S1 set kept in the arbiter, to take the S1 register's other loads off
+the grant path, did not help either. The walker's scan set is not known a
 cycle ahead, so the scan compares its set with all four stages directly. The
 checker bound to ``hyl_tag_arb`` asserts that the blocked bit of every
 requester that wants a pass equals the direct compare with S2, D and W.
@@ -205,8 +215,8 @@ line from the tag, the set and the slice number, and counts its holders.
 
 The tag keeps PA[47:19] (29 bits), and PA[18:16] are not stored. Each of
 them sits in exactly one term of the slice fold, so ``line_of`` in
-``hyl_tag_pipe`` recovers it from the slice number and the other line bits.
-For example, slice bit 1 is the XOR of PA[7+3k] for k from 0 to 13, so in
+``hyl_tag_fields.vh`` recovers it from the slice number and the other line
+bits. For example, slice bit 1 is the XOR of PA[7+3k] for k from 0 to 13, so in
 slice 5, whose bit 1 is 0, PA[16] (k = 3) is the XOR of the other thirteen
 terms.
 

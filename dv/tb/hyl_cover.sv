@@ -462,7 +462,7 @@ bind hyl_slice hyl_cover u_hyl_cover (
     .pass_reason      (u_tracker.w_final_reason),
     .pass_id          (u_tracker.w_id),
     .set_waiters      (u_tracker.req_set_member),
-    .decide_candidates(u_tag_pipe.d_cand_reg),
+    .decide_candidates(u_tag_pipe.repl_cand),
     .wake_update      (wake_update),
     .wb_free          (u_mem_handler.wb_free)
 );

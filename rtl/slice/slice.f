@@ -7,6 +7,9 @@ rtl/slice/hyl_victim_writer.v
 rtl/slice/hyl_maint_walker.v
 rtl/slice/hyl_filter_pipe.v
 -f rtl/slice/filter.f
+rtl/slice/hyl_tag_front.v
+rtl/slice/hyl_tag_lookup.v
+rtl/slice/hyl_tag_write.v
 rtl/slice/hyl_tag_pipe.v
 rtl/slice/hyl_tracker_entry.v
 rtl/slice/hyl_tracker.v

@@ -32,6 +32,9 @@ rtl/slice/hyl_presence.v
 rtl/slice/hyl_coh_engine.v
 rtl/slice/hyl_tag_arb.v
 rtl/slice/hyl_maint_walker.v
+rtl/slice/hyl_tag_front.v
+rtl/slice/hyl_tag_lookup.v
+rtl/slice/hyl_tag_write.v
 rtl/slice/hyl_tag_pipe.v
 rtl/slice/hyl_tracker_entry.v
 rtl/slice/hyl_tracker.v

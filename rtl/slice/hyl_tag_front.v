@@ -1,0 +1,146 @@
+`include "hyl_defs.vh"
+
+// Front of the tag pipeline. The arbiter's grant selects the line and kind
+// of the new pass, which enter the S1 registers, and in S1 we form the lock
+// mask of the pass's set, its set waiters and the ways its class may take.
+// Scans carry their way and array above the set in the line register.
+module hyl_tag_front #(
+    parameter INCLUSIVE = 1,
+    parameter SET_W = `HYL_SET_W
+) (
+    input wire clk,
+    input wire rst,
+
+    // Arbitration result
+    input wire                      arb_valid,
+    input wire [              39:0] arb_grant,
+    input wire [     `HYL_ID_W-1:0] arb_id,
+    input wire                      scan_grant,
+    input wire [`HYL_PASS_W*40-1:0] req_kind,
+    input wire [`HYL_LINE_W*40-1:0] req_line,
+    input wire [              39:0] req_set_member,
+    input wire [              31:0] ent_holds,
+    input wire [ `HYL_WAY_W*32-1:0] ent_way,
+    input wire [         SET_W-1:0] s_scan_set,
+    input wire [    `HYL_WAY_W-1:0] s_scan_way,
+    input wire                      s_scan_filter,
+
+    // Tracker's view of the entry in S1
+    input wire [                 2:0] s1_op,
+    input wire [      `HYL_COS_W-1:0] s1_cos,
+    input wire [       `HYL_WAYS-1:0] s1_writer_locked,
+    input wire [`HYL_COS_MASKS_W-1:0] cfg_cos_masks,
+    input wire [       `HYL_WAYS-1:0] cfg_io_mask,
+
+    input wire             rel_valid,
+    input wire [SET_W-1:0] rel_set,
+    input wire             mask_update,
+
+    // Pass in S1
+    output wire                   s1_stage_valid,
+    output wire                   s1_valid,
+    output wire [  `HYL_ID_W-1:0] s1_id,
+    output wire [`HYL_PASS_W-1:0] s1_kind,
+    output wire [`HYL_LINE_W-1:0] s1_line,
+    output wire                   s1_evt,
+    output wire [  `HYL_WAYS-1:0] s1_locked,
+    output wire [  `HYL_WAYS-1:0] s1_allowed,
+    output wire                   s1_set_members
+);
+
+  localparam SCAN_WAY_LSB = SET_W;
+  localparam SCAN_FILTER_BIT = SET_W + `HYL_WAY_W;
+
+  localparam [`HYL_PASS_W-1:0] KIND_SCAN = `HYL_PASS_SCAN;
+  localparam [`HYL_PASS_W-1:0] KIND_NONE = `HYL_PASS_REQ;
+
+  reg s1_valid_reg;
+  reg [`HYL_ID_W-1:0] s1_id_reg;
+  reg [`HYL_PASS_W-1:0] s1_kind_reg;
+  reg [`HYL_LINE_W-1:0] s1_line_reg;
+
+  // Granted line and kind as an OR over the one-hot grant, one reduction per
+  // bit
+  wire [`HYL_LINE_W-1:0] arb_line;
+  wire [`HYL_PASS_W-1:0] arb_kind;
+  wire [`HYL_LINE_W-1:0] scan_line;
+  assign scan_line[SET_W-1:0] = s_scan_set;
+  assign scan_line[SCAN_WAY_LSB+:`HYL_WAY_W] = s_scan_way;
+  assign scan_line[SCAN_FILTER_BIT] = s_scan_filter && (INCLUSIVE == 0);
+  assign scan_line[`HYL_LINE_W-1:SCAN_FILTER_BIT+1] = {(`HYL_LINE_W - SCAN_FILTER_BIT - 1) {1'b0}};
+
+  genvar g;
+  genvar field_bit;
+  generate
+    for (field_bit = 0; field_bit < `HYL_LINE_W; field_bit = field_bit + 1) begin : g_line_bit
+      wire [39:0] column;
+      for (g = 0; g < 40; g = g + 1) begin : g_source
+        assign column[g] = req_line[g*`HYL_LINE_W+field_bit];
+      end
+      assign arb_line[field_bit] = (|(arb_grant & column)) || (scan_grant && scan_line[field_bit]);
+    end
+
+    for (field_bit = 0; field_bit < `HYL_PASS_W; field_bit = field_bit + 1) begin : g_kind_bit
+      wire [39:0] column;
+      for (g = 0; g < 40; g = g + 1) begin : g_source
+        assign column[g] = req_kind[g*`HYL_PASS_W+field_bit];
+      end
+      assign arb_kind[field_bit] = (|(arb_grant & column)) ||
+          (scan_grant ? KIND_SCAN[field_bit] : KIND_NONE[field_bit]);
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (rst) begin
+      s1_valid_reg <= 1'b0;
+    end else begin
+      s1_valid_reg <= arb_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    s1_id_reg   <= arb_id;
+    s1_kind_reg <= arb_kind;
+    s1_line_reg <= arb_line;
+  end
+
+  // Lock mask and set waiters of the pass's set. The non-inclusive build
+  // leaves out the pass's own entry, which may come back holding a way.
+  wire [SET_W-1:0] s1_set = s1_line_reg[SET_W-1:0];
+  reg [`HYL_WAYS-1:0] locked;
+  reg members;
+  integer ent;
+
+  always @(*) begin
+    locked = s1_writer_locked;
+    for (ent = 0; ent < 32; ent = ent + 1) begin
+      if (ent_holds[ent] && (req_line[ent*`HYL_LINE_W+:SET_W] == s1_set) &&
+          ((INCLUSIVE != 0) || (ent[`HYL_ID_W-1:0] != s1_id_reg))) begin
+        locked[ent_way[ent*`HYL_WAY_W+:`HYL_WAY_W]] = 1'b1;
+      end
+    end
+    members = 1'b0;
+    for (ent = 0; ent < 40; ent = ent + 1) begin
+      if (req_set_member[ent] && (req_line[ent*`HYL_LINE_W+:SET_W] == s1_set)) begin
+        members = 1'b1;
+      end
+    end
+  end
+
+  assign s1_locked = locked;
+  assign s1_set_members = members;
+
+  // An I/O write that misses may only take a way of the I/O mask
+  wire s1_io_write = s1_op[2] && (s1_op[1:0] != 2'b00);
+  assign s1_allowed = s1_io_write ? cfg_io_mask : cfg_cos_masks[s1_cos*`HYL_WAYS+:`HYL_WAYS];
+
+  assign s1_evt = mask_update || (rel_valid && (rel_set == s1_set));
+
+  // Scans are not the tracker's passes
+  assign s1_stage_valid = s1_valid_reg;
+  assign s1_valid = s1_valid_reg && (s1_kind_reg != `HYL_PASS_SCAN);
+  assign s1_id = s1_id_reg;
+  assign s1_kind = s1_kind_reg;
+  assign s1_line = s1_line_reg;
+
+endmodule
