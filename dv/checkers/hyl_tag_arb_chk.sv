@@ -32,15 +32,11 @@ module hyl_tag_arb_chk #(
     end
   end
 
+  wire [NUM_REQ-1:0] blocked_wrong = (blocked_reg ^ same_set) & req_want;
+
   a_blocked_matches :
-  assert property (@(posedge clk) disable iff (rst) ((blocked_reg ^ same_set) & req_want) == '0)
-  else
-    $error(
-        "hyl_tag_arb: blocked bits %h differ from the sets in flight %h for requesters %h",
-        blocked_reg,
-        same_set,
-        req_want
-    );
+  assert property (@(posedge clk) disable iff (rst) blocked_wrong == '0)
+  else $error("hyl_tag_arb: blocked bits wrong for requesters %h", $sampled(blocked_wrong));
 
   a_grant_onehot :
   assert property (@(posedge clk) disable iff (rst) $onehot0({grant, scan_grant}))
