@@ -109,6 +109,10 @@ module hyl_slice #(
   wire [`HYL_DUSE_W*PASS_SOURCES-1:0] req_duse;
   wire [`HYL_PASS_W*PASS_SOURCES-1:0] req_kind;
   wire [`HYL_LINE_W*PASS_SOURCES-1:0] req_line;
+  wire [SET_W*PASS_SOURCES-1:0] req_set_next;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SET_W-1:0] d_set;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [PASS_SOURCES-1:0] req_set_member;
   wire [`HYL_ENTRIES-1:0] ent_holds;
   wire [`HYL_WAY_W*`HYL_ENTRIES-1:0] ent_way;
@@ -340,6 +344,7 @@ module hyl_slice #(
       .req_duse          (req_duse),
       .req_kind          (req_kind),
       .req_line          (req_line),
+      .req_set_next      (req_set_next),
       .req_set_member    (req_set_member),
       .ent_holds         (ent_holds),
       .ent_way           (ent_way),
@@ -420,6 +425,8 @@ module hyl_slice #(
       .req_duse        (req_duse),
       .req_kind        (req_kind),
       .req_line        (req_line),
+      .req_set_next    (req_set_next),
+      .d_set           (d_set),
       .req_set_member  (req_set_member),
       .ent_holds       (ent_holds),
       .ent_way         (ent_way),

@@ -32,6 +32,9 @@ rtl/slice/hyl_presence.v
 rtl/slice/hyl_coh_engine.v
 rtl/slice/hyl_tag_arb.v
 rtl/slice/hyl_maint_walker.v
+rtl/slice/hyl_tag_front.v
+rtl/slice/hyl_tag_lookup.v
+rtl/slice/hyl_tag_write.v
 rtl/slice/hyl_tag_pipe.v
 rtl/slice/hyl_tracker_entry.v
 rtl/slice/hyl_tracker.v
@@ -39,6 +42,7 @@ rtl/slice/hyl_slice_pipe.v
 rtl/slice/hyl_slice.v
 dv/checkers/hyl_tracker_chk.sv
 dv/checkers/hyl_tag_pipe_chk.sv
+dv/checkers/hyl_tag_arb_chk.sv
 dv/checkers/hyl_coh_engine_chk.sv
 dv/unit/tracker/tb_tracker.sv
 
