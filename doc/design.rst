@@ -84,6 +84,16 @@ the line's head and the pass goes on. Otherwise it becomes the new tail, its
 pass ends as a no-operation, and it waits in ``LINE`` until its predecessor
 retires. A request retires on its CompAck, an I/O write once its IoDone has
 left, and a writeback slot at its commit.
+
+The retirements of a cycle are formed as one bit per id (CompAck, slot
+release, and the I/O or maintenance retirement, whose lowest requesting entry
+goes first). A tail that retires is found by ANDing this vector with the
+match vector, and a waiting entry picks its predecessor's bit out of it by
+its registered index, so no id is encoded and compared again on the way.
+On arrival the fabric's line and the walker's line are both compared with
+the tails, and the allocation then picks one result. The senders pick their
+entry the same way, as the lowest bit of the requesting entries, and select
+its fields with AND-OR muxes.
 Note that the join order is the order of first passes, which is the subject
 of the current ordering rework.
 
@@ -100,7 +110,15 @@ Reason     Cause                                           Wake event
 
 Each waiter keeps a position that only counts down as waiters ahead of it
 leave, so each queue (per set for ``SET``) is served in the order its
-members first waited. Only the head wakes. A new request whose set has
+members first waited. Only the head wakes.
+A new waiter's position is the size of its queue. The writeback buffer and
+snoop queue sizes are counters that follow every join and leave, a direct
+take of a buffer entry included, and their waiter flags are the counts
+against zero. The size of a set's queue is counted in decide over the set
+waiters whose set equals the decide stage's set, and registered for the write
+stage. The count is exact, because the same-set rule keeps every other pass
+on that set out of the pipeline while this pass is in decide and write, and
+a set's queue changes only at a write stage. A new request whose set has
 waiters parks behind them even when a way is free, which keeps the age order
 that the specification asks for ("Meetings on one line or resource").
 

@@ -4,7 +4,8 @@
 module hyl_tracker_chk #(
     parameter int NUM_ENT = `HYL_ENTRIES,
     parameter int NUM_ALL = `HYL_ENTRIES + `HYL_NUM_CORES,
-    parameter int NUM_IDS = 1 << `HYL_ID_W
+    parameter int NUM_IDS = 1 << `HYL_ID_W,
+    parameter int SET_W   = `HYL_SET_W
 ) (
     input logic                                clk,
     input logic                                rst,
@@ -57,7 +58,16 @@ module hyl_tracker_chk #(
     input logic [                 NUM_IDS-1:0] e_wb_reserved,
     input logic [                 NUM_IDS-1:0] e_comp_mode,
     input logic [                 NUM_IDS-1:0] e_victim_phase,
-    input logic [                 NUM_ALL-1:0] e_send_req
+    input logic [                 NUM_ALL-1:0] e_send_req,
+    input logic [                 NUM_IDS-1:0] e_member,
+    input logic [             `HYL_WAIT_W-1:0] e_reason       [NUM_IDS],
+    input logic [                 NUM_ALL-1:0] e_direct_want,
+    input logic [              `HYL_POS_W-1:0] wb_count_reg,
+    input logic [              `HYL_POS_W-1:0] snpq_count_reg,
+    input logic [              `HYL_POS_W-1:0] set_count_reg,
+    input logic                                w_parked,
+    input logic [             `HYL_WAIT_W-1:0] w_final_reason,
+    input logic [                   SET_W-1:0] w_set
 );
 
   // Line lists
@@ -143,6 +153,47 @@ module hyl_tracker_chk #(
   assert property (@(posedge clk) disable iff (rst) w_wb_drop |-> !pool_take)
   else $error("hyl_tracker: a pass gave back one writeback buffer entry and took another");
 
+  // Queue sizes kept in counters
+  logic [`HYL_POS_W-1:0] wb_members;
+  logic [`HYL_POS_W-1:0] snpq_members;
+  logic [`HYL_POS_W-1:0] w_set_members;
+
+  always_comb begin
+    wb_members    = '0;
+    snpq_members  = '0;
+    w_set_members = '0;
+    for (int i = 0; i < NUM_ALL; i++) begin
+      if (e_member[i] && (e_reason[i] == `HYL_WAIT_WB)) wb_members++;
+      if (e_member[i] && (e_reason[i] == `HYL_WAIT_SNPQ)) snpq_members++;
+      if (e_member[i] && (e_reason[i] == `HYL_WAIT_SET) && (e_line[i][SET_W-1:0] == w_set)) begin
+        w_set_members++;
+      end
+    end
+  end
+
+  a_wb_count :
+  assert property (@(posedge clk) disable iff (rst) wb_count_reg == wb_members)
+  else $error("hyl_tracker: writeback queue count %0d, %0d waiters", wb_count_reg, wb_members);
+
+  a_snpq_count :
+  assert property (@(posedge clk) disable iff (rst) snpq_count_reg == snpq_members)
+  else $error("hyl_tracker: snoop queue count %0d, %0d waiters", snpq_count_reg, snpq_members);
+
+  a_set_count :
+  assert property (@(posedge clk) disable iff (rst)
+      w_parked && (w_final_reason == `HYL_WAIT_SET) |-> set_count_reg == w_set_members)
+  else
+    $error(
+        "hyl_tracker: set queue count %0d taken in decide, %0d waiters",
+        set_count_reg,
+        w_set_members
+    );
+
+  // Only the head of the writeback queue takes a buffer entry directly
+  a_one_direct_want :
+  assert property (@(posedge clk) disable iff (rst) $onehot0(e_direct_want))
+  else $error("hyl_tracker: two entries want a writeback buffer entry directly");
+
   // Home pass of a filter victim
   a_home_from_reserved :
   assert property (@(posedge clk) disable iff (rst) w_home_write |-> e_wb_reserved[w_id])
@@ -170,11 +221,13 @@ module hyl_tracker_chk #(
       io_end_take |-> e_valid[{1'b0, io_end_entry}] && !e_io_ended[{1'b0, io_end_entry}] &&
       ((e_op[{1'b0, io_end_entry}] == `HYL_REQ_IO_WRITE_PART) ||
        (e_op[{1'b0, io_end_entry}] == `HYL_REQ_IO_WRITE_FULL)))
-  else $error("hyl_tracker: IoCommit or IoCancel for entry %0d, which has no I/O write", io_end_entry);
+  else
+    $error("hyl_tracker: IoCommit or IoCancel for entry %0d, which has no I/O write", io_end_entry);
 
   a_one_retirement :
-  assert property (@(posedge clk) disable iff (rst)
-      $countones({comp_ack_take, slot_retire, io_retire}) <= 1)
+  assert property (@(posedge clk) disable iff (rst) $countones(
+      {comp_ack_take, slot_retire, io_retire}
+  ) <= 1)
   else $error("hyl_tracker: two retirements in one cycle");
 
   a_retire_valid :
@@ -215,7 +268,9 @@ module hyl_tracker_chk #(
 
 endmodule
 
-bind hyl_tracker hyl_tracker_chk u_hyl_tracker_chk (
+bind hyl_tracker hyl_tracker_chk #(
+    .SET_W(SET_W)
+) u_hyl_tracker_chk (
     .clk            (clk),
     .rst            (rst),
     .e_valid        (e_valid),
@@ -267,5 +322,14 @@ bind hyl_tracker hyl_tracker_chk u_hyl_tracker_chk (
     .e_wb_reserved  (e_wb_reserved),
     .e_comp_mode    (e_comp_mode),
     .e_victim_phase (e_victim_phase),
-    .e_send_req     (e_send_req)
+    .e_send_req     (e_send_req),
+    .e_member       (e_member),
+    .e_reason       (e_reason),
+    .e_direct_want  (e_direct_want),
+    .wb_count_reg   (wb_count_reg),
+    .snpq_count_reg (snpq_count_reg),
+    .set_count_reg  (set_count_reg),
+    .w_parked       (w_parked),
+    .w_final_reason (w_final_reason),
+    .w_set          (w_set)
 );

@@ -116,6 +116,7 @@ module hyl_slice #(
   wire [`HYL_PASS_W*PASS_SOURCES-1:0] req_kind;
   wire [`HYL_LINE_W*PASS_SOURCES-1:0] req_line;
   wire [PASS_SOURCES-1:0] req_set_member;
+  wire [SET_W*PASS_SOURCES-1:0] req_set_next;
   wire [`HYL_ENTRIES-1:0] ent_holds;
   wire [`HYL_WAY_W*`HYL_ENTRIES-1:0] ent_way;
 
@@ -177,6 +178,7 @@ module hyl_slice #(
   // Decide stage
   wire [`HYL_PASS_W-1:0] d_kind;
   wire [2:0] d_op;
+  wire [SET_W-1:0] d_set;
   wire [`HYL_AGENT_W-1:0] d_agent;
   wire d_head;
   wire d_hit;
@@ -464,6 +466,8 @@ module hyl_slice #(
       .req_kind          (req_kind),
       .req_line          (req_line),
       .req_set_member    (req_set_member),
+      .req_set_next      (req_set_next),
+      .d_set             (d_set),
       .ent_holds         (ent_holds),
       .ent_way           (ent_way),
       .s1_valid          (s1_valid),
@@ -545,6 +549,7 @@ module hyl_slice #(
       .req_kind           (req_kind),
       .req_line           (req_line),
       .req_set_member     (req_set_member),
+      .req_set_next       (req_set_next),
       .ent_holds          (ent_holds),
       .ent_way            (ent_way),
       .s_scan_valid       (scan_valid),
@@ -582,6 +587,7 @@ module hyl_slice #(
       .cfg_io_mask        (cfg_io_mask),
       .d_kind             (d_kind),
       .d_op               (d_op),
+      .d_set              (d_set),
       .d_agent            (d_agent),
       .d_head             (d_head),
       .d_hit              (d_hit),

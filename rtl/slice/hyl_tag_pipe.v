@@ -30,6 +30,7 @@ module hyl_tag_pipe #(
     input  wire [`HYL_PASS_W*40-1:0] req_kind,
     input  wire [`HYL_LINE_W*40-1:0] req_line,
     input  wire [              39:0] req_set_member,
+    input  wire [      SET_W*40-1:0] req_set_next,
     input  wire [              31:0] ent_holds,
     input  wire [ `HYL_WAY_W*32-1:0] ent_way,
 
@@ -76,6 +77,7 @@ module hyl_tag_pipe #(
     // Decide stage, to and from the coherence engine
     output wire [   `HYL_PASS_W-1:0] d_kind,
     output wire [               2:0] d_op,
+    output wire [         SET_W-1:0] d_set,
     output wire [  `HYL_AGENT_W-1:0] d_agent,
     output wire                      d_head,
     output wire                      d_hit,
@@ -618,6 +620,7 @@ module hyl_tag_pipe #(
   // Decide
   assign d_kind         = d_kind_reg;
   assign d_op           = d_op_reg;
+  assign d_set          = d_line_reg[SET_W-1:0];
   assign d_agent        = d_agent_reg;
   assign d_head         = d_head_reg;
   assign d_hit          = d_hit_reg;
@@ -914,6 +917,7 @@ module hyl_tag_pipe #(
   wire [5:0] v_column = {v_bank, v_way_reg};
   wire [TAG_ENTRY_W-1:0] v_entry = tag_rdata[v_column*TAG_ENTRY_W+:TAG_ENTRY_W];
   wire unused_victim_bits = &{1'b0, v_entry[TAG_ENTRY_W-1:TAG_W]};
+  wire unused_set_next = &{1'b0, req_set_next};
   wire [`HYL_NUM_CORES-1:0] v_cv;
   wire [TAG_W-1:0] v_tag = v_filter_reg ? sf_reread_early_tag : v_entry[TAG_W-1:0];
   generate

@@ -93,8 +93,11 @@ module hyl_tracker #(
     output wire [`HYL_PASS_W*40-1:0] req_kind,
     output wire [`HYL_LINE_W*40-1:0] req_line,
     output wire [              39:0] req_set_member,
+    output wire [      SET_W*40-1:0] req_set_next,
     output wire [              31:0] ent_holds,
     output wire [ `HYL_WAY_W*32-1:0] ent_way,
+
+    input wire [SET_W-1:0] d_set,
 
     input  wire                    s1_valid,
     input  wire [   `HYL_ID_W-1:0] s1_id,
@@ -172,6 +175,32 @@ module hyl_tracker #(
 
   integer i;
   genvar g;
+
+  function [`HYL_ID_W-1:0] index_of;
+    input [NUM_ALL-1:0] hot;
+    integer k;
+    begin
+      index_of = {`HYL_ID_W{1'b0}};
+      for (k = 0; k < NUM_ALL; k = k + 1) begin
+        if (hot[k]) begin
+          index_of = index_of | k[`HYL_ID_W-1:0];
+        end
+      end
+    end
+  endfunction
+
+  function [`HYL_ENTRY_W-1:0] entry_of;
+    input [NUM_ENT-1:0] hot;
+    integer k;
+    begin
+      entry_of = {`HYL_ENTRY_W{1'b0}};
+      for (k = 0; k < NUM_ENT; k = k + 1) begin
+        if (hot[k]) begin
+          entry_of = entry_of | k[`HYL_ENTRY_W-1:0];
+        end
+      end
+    end
+  endfunction
 
   // Per entry and slot state
   wire [NUM_IDS-1:0] e_valid;
@@ -280,8 +309,9 @@ module hyl_tracker #(
   // A waiting maintenance transaction holds a reservation: it takes the next
   // free entry ahead of the fabric, whose ready stays low in that cycle. The
   // walker keeps at most four entries, so the fabric is never shut out.
-  reg [`HYL_NUM_CORES-1:0] alloc_aged_reg;
-  wire alloc_aged = |(alloc_late_reg & alloc_aged_reg);
+  // Set while a report has been pending for two cycles
+  reg  alloc_aged_reg;
+  wire alloc_aged = alloc_aged_reg;
   wire alloc_open = init_done && free_any && !alloc_aged;
   assign s_req_ready   = alloc_open && !s_maint_valid;
   assign s_maint_ready = alloc_open;
@@ -312,10 +342,10 @@ module hyl_tracker #(
   always @(posedge clk) begin
     if (rst) begin
       alloc_late_reg <= {`HYL_NUM_CORES{1'b0}};
-      alloc_aged_reg <= {`HYL_NUM_CORES{1'b0}};
+      alloc_aged_reg <= 1'b0;
     end else begin
       alloc_late_reg <= alloc_late_next;
-      alloc_aged_reg <= alloc_late_reg & alloc_late_next;
+      alloc_aged_reg <= |(alloc_late_reg & alloc_late_next);
     end
   end
 
@@ -344,8 +374,8 @@ module hyl_tracker #(
   end
   wire free_late_any = |free_late_reg;
 
-  reg [`HYL_NUM_CORES-1:0] free_aged_reg;
-  wire free_aged = |(free_late_reg & free_aged_reg);
+  reg  free_aged_reg;
+  wire free_aged = free_aged_reg;
   wire ack_ok = !e_ack_block[srsp_id] && !free_aged && !io_aged_reg;
   assign s_srsp_ready = !srsp_comp_ack || ack_ok;
   wire srsp_accept = s_srsp_valid && s_srsp_ready;
@@ -370,10 +400,10 @@ module hyl_tracker #(
   always @(posedge clk) begin
     if (rst) begin
       free_late_reg <= {`HYL_NUM_CORES{1'b0}};
-      free_aged_reg <= {`HYL_NUM_CORES{1'b0}};
+      free_aged_reg <= 1'b0;
     end else begin
       free_late_reg <= free_late_next;
-      free_aged_reg <= free_late_reg & free_late_next;
+      free_aged_reg <= |(free_late_reg & free_late_next);
     end
   end
 
@@ -385,19 +415,12 @@ module hyl_tracker #(
   wire unused_slot_retire = &{
     1'b0, e_io_retire_want[NUM_ALL-1:NUM_ENT], e_retire_req[NUM_ALL-1:NUM_ENT]
   };
-  reg [`HYL_ENTRY_W-1:0] io_retire_entry;
-  always @(*) begin
-    io_retire_entry = {`HYL_ENTRY_W{1'b0}};
-    for (i = NUM_ENT - 1; i >= 0; i = i - 1) begin
-      if (late_retire_want[i]) begin
-        io_retire_entry = i[`HYL_ENTRY_W-1:0];
-      end
-    end
-  end
+  // Lowest index first
+  wire [NUM_ENT-1:0] late_retire_first = late_retire_want & (~late_retire_want + 1'b1);
   wire io_retire_any = |late_retire_want;
   wire io_retire = io_retire_any && !comp_ack_take && !slot_retire;
-  wire [`HYL_ID_W-1:0] io_retire_id = {1'b0, io_retire_entry};
-  assign m_maint_retire = io_retire && maint_retire_req[io_retire_entry];
+  wire [`HYL_ID_W-1:0] io_retire_id = {1'b0, entry_of(late_retire_first)};
+  assign m_maint_retire = io_retire && |(late_retire_first & maint_retire_req);
 
   always @(posedge clk) begin
     if (rst) begin
@@ -410,9 +433,37 @@ module hyl_tracker #(
   assign retire_valid = comp_ack_take || slot_retire || io_retire;
   assign retire_entry = slot_retire ? slot_retire_id : io_retire ? io_retire_id :
       {1'b0, srsp_entry};
-  wire [`HYL_ID_W-1:0] rel_id = io_retire ? io_retire_id : srsp_id;
-  assign rel_valid = (comp_ack_take || io_retire) && e_holds[rel_id];
-  assign rel_set = e_line[rel_id][SET_W-1:0];
+
+  // Retirements of this cycle, one bit per id
+  reg [NUM_IDS-1:0] retire_hot;
+  wire [`HYL_NUM_CORES-1:0] free_late_first = free_late_reg & (~free_late_reg + 1'b1);
+  always @(*) begin
+    retire_hot = {NUM_IDS{1'b0}};
+    for (i = 0; i < NUM_ENT; i = i + 1) begin
+      retire_hot[i] = (comp_ack_take && (srsp_entry == i[`HYL_ENTRY_W-1:0])) ||
+          (io_retire && late_retire_first[i]);
+    end
+    for (i = 0; i < `HYL_NUM_CORES; i = i + 1) begin
+      retire_hot[NUM_ENT+i] = late_free ? free_late_first[i] :
+          (slot_release_now && (commit_id[`HYL_CORE_W-1:0] == i[`HYL_CORE_W-1:0]));
+    end
+  end
+
+  // Wake event of a retiring way holder
+  reg io_retire_holds;
+  reg [SET_W-1:0] io_retire_set;
+  always @(*) begin
+    io_retire_holds = 1'b0;
+    io_retire_set   = {SET_W{1'b0}};
+    for (i = 0; i < NUM_ENT; i = i + 1) begin
+      if (late_retire_first[i]) begin
+        io_retire_holds = io_retire_holds | e_holds[i];
+        io_retire_set   = io_retire_set | e_line[i][SET_W-1:0];
+      end
+    end
+  end
+  assign rel_valid = (comp_ack_take && e_holds[srsp_id]) || (io_retire && io_retire_holds);
+  assign rel_set   = io_retire ? io_retire_set : e_line[srsp_id][SET_W-1:0];
 
   // Upstream data: writebacks into the core's incoming slot, snoop data into
   // the entry's slot, or into its writeback buffer entry for a victim
@@ -436,42 +487,41 @@ module hyl_tracker #(
   // the eviction goes first.
   wire s1_first = s1_valid && !e_joined[s1_id];
   reg [NUM_ALL-1:0] tail_match;
-  reg [`HYL_ID_W-1:0] tail_id;
   always @(*) begin
-    tail_id = {`HYL_ID_W{1'b0}};
     for (i = 0; i < NUM_ALL; i = i + 1) begin
       tail_match[i] = e_tail[i] && (e_line[i] == s1_line) && (s1_id != i[`HYL_ID_W-1:0]);
-      if (tail_match[i]) begin
-        tail_id = i[`HYL_ID_W-1:0];
-      end
     end
   end
+  wire [`HYL_ID_W-1:0] tail_id = index_of(tail_match);
   wire tail_found = |tail_match;
-  wire tail_retires = (comp_ack_take && (tail_id == {1'b0, srsp_entry})) ||
-      (slot_retire && (tail_id == slot_retire_id)) || (io_retire && (tail_id == io_retire_id));
+  wire tail_retires = |(tail_match & retire_hot[NUM_ALL-1:0]);
   wire join_head = !tail_found || tail_retires;
   assign s1_head = !s1_first || join_head;
 
-  wire [`HYL_LINE_W-1:0] arrival_line = new_line;
-  reg [NUM_ALL-1:0] arrival_match;
-  reg [`HYL_ID_W-1:0] arrival_tail;
+  // The fabric's line and the walker's are both compared, and the
+  // allocation picks a result, to keep the compare off the allocation
+  wire [`HYL_LINE_W-1:0] fabric_line = req_body[`HYL_REQ_LINE];
+  reg [NUM_ALL-1:0] fabric_match;
+  reg [NUM_ALL-1:0] walker_match;
   always @(*) begin
-    arrival_tail = {`HYL_ID_W{1'b0}};
     for (i = 0; i < NUM_ALL; i = i + 1) begin
-      arrival_match[i] = e_tail[i] && (e_line[i] == arrival_line);
-      if (arrival_match[i]) begin
-        arrival_tail = i[`HYL_ID_W-1:0];
-      end
+      fabric_match[i] = e_tail[i] && (e_line[i] == fabric_line);
+      walker_match[i] = e_tail[i] && (e_line[i] == s_maint_line);
     end
   end
-  wire arrival_behind_s1 = s1_first && (s1_line == arrival_line);
+  wire fabric_behind_s1 = s1_first && (s1_line == fabric_line);
+  wire walker_behind_s1 = s1_first && (s1_line == s_maint_line);
+  wire fabric_tail_retires = |(fabric_match & retire_hot[NUM_ALL-1:0]);
+  wire walker_tail_retires = |(walker_match & retire_hot[NUM_ALL-1:0]);
+
+  wire [NUM_ALL-1:0] arrival_match = maint_alloc ? walker_match : fabric_match;
+  wire arrival_found = maint_alloc ? (|walker_match) : (|fabric_match);
+  wire arrival_behind_s1 = maint_alloc ? walker_behind_s1 : fabric_behind_s1;
+  wire arrival_tail_retires = maint_alloc ? walker_tail_retires : fabric_tail_retires;
+  wire [`HYL_ID_W-1:0] arrival_tail = index_of(arrival_match);
   wire [`HYL_ID_W-1:0] arrival_pred = arrival_behind_s1 ? s1_id : arrival_tail;
-  wire arrival_tail_retires = (comp_ack_take && (arrival_tail == {1'b0, srsp_entry})) ||
-      (slot_retire && (arrival_tail == slot_retire_id)) ||
-      (io_retire && (arrival_tail == io_retire_id));
-  wire arrival_head = !arrival_behind_s1 && (!(|arrival_match) || arrival_tail_retires);
-  wire arrival_untail = entry_alloc && !arrival_behind_s1 && (|arrival_match) &&
-      !arrival_tail_retires;
+  wire arrival_head = !arrival_behind_s1 && (!arrival_found || arrival_tail_retires);
+  wire arrival_untail = entry_alloc && !arrival_behind_s1 && arrival_found && !arrival_tail_retires;
 
   // Pass information in S1
   assign s1_agent = e_agent[s1_id];
@@ -495,20 +545,10 @@ module hyl_tracker #(
   // Write-stage checks against the writeback buffer and the snoop queue
   wire [`HYL_WAIT_W-1:0] w_old_reason = e_reason[w_id];
   wire w_member = e_member[w_id];
-  reg wb_waiters;
-  reg snpq_waiters;
-  always @(*) begin
-    wb_waiters   = 1'b0;
-    snpq_waiters = 1'b0;
-    for (i = 0; i < NUM_ALL; i = i + 1) begin
-      if (e_member[i] && (e_reason[i] == `HYL_WAIT_WB)) begin
-        wb_waiters = 1'b1;
-      end
-      if (e_member[i] && (e_reason[i] == `HYL_WAIT_SNPQ)) begin
-        snpq_waiters = 1'b1;
-      end
-    end
-  end
+  reg [`HYL_POS_W-1:0] wb_count_reg;
+  reg [`HYL_POS_W-1:0] snpq_count_reg;
+  wire wb_waiters = wb_count_reg != {`HYL_POS_W{1'b0}};
+  wire snpq_waiters = snpq_count_reg != {`HYL_POS_W{1'b0}};
   // Writeback buffer entries go to waiters strictly in age order. The head
   // waiter takes its entry while parked and passes again holding it, so the
   // queue drains as fast as entries come free. A pass that ends up not
@@ -529,65 +569,67 @@ module hyl_tracker #(
   wire pool_take = w_go && w_need_wb && !w_held;
   wire w_wb_drop = w_valid && w_held && !(w_go && w_need_wb);
   assign snpq_take = w_go && w_need_snpq;
-  assign w_parked  = w_valid && (w_final_act == `HYL_ACT_PARK);
+  assign w_parked = w_valid && (w_final_act == `HYL_ACT_PARK);
 
   // A filter victim's home pass writes the data array from the writeback
   // buffer entry. It is the only pass of a miss with comp_mode set that
   // writes the array.
   assign w_home_write = w_valid && !w_id[`HYL_ID_W-1] && e_comp_mode[w_id] && e_victim_phase[w_id];
-  assign w_home_slot  = `HYL_SLOT_WB_OUT + {3'b000, e_wb_index[w_id]};
+  assign w_home_slot = `HYL_SLOT_WB_OUT + {3'b000, e_wb_index[w_id]};
 
   // The parked head of the writeback buffer queue takes an entry, except in a
   // cycle in which a pass leaves a queue
   wire w_leave = w_valid && w_member &&
       ((w_final_act != `HYL_ACT_PARK) || (w_final_reason != w_old_reason));
-  reg [`HYL_ID_W-1:0] direct_id;
-  always @(*) begin
-    direct_id = {`HYL_ID_W{1'b0}};
-    for (i = NUM_ENT - 1; i >= 0; i = i - 1) begin
-      if (e_direct_want[i]) begin
-        direct_id = i[`HYL_ID_W-1:0];
-      end
-    end
-  end
   wire direct_take = (|e_direct_want[NUM_ENT-1:0]) && (pool_count_reg != 2'd0) && !pool_take &&
       !w_leave;
 
-  // Queue position of a new waiter, and the queue a pass leaves. Each queue
-  // the pass may join is counted before the hold decision, which then picks
-  // a count, to keep the hold off the adders. The pass's own entry needs no
-  // exclusion, since it is counted only when it stays in that queue and keeps
-  // its position. The entry that takes a writeback buffer entry directly is
-  // the head of the writeback queue and leaves it in this cycle.
-  reg [`HYL_POS_W-1:0] own_count;
-  reg [`HYL_POS_W-1:0] wb_count;
-  reg [`HYL_POS_W-1:0] wb_stay_count;
-  reg [`HYL_POS_W-1:0] snpq_count;
+  // Queue sizes. The writeback buffer and snoop queue counts follow every
+  // join and leave. The count of set waiters is taken in decide for the
+  // decide stage's set, which is exact at the write stage because no other
+  // pass on that set can be in the pipeline meanwhile, and the wait states
+  // change only by passes. The pass's own entry needs no exclusion, since it
+  // is counted only when it stays in that queue and keeps its position.
+  wire w_joins = w_parked && (!w_member || (w_final_reason != w_old_reason));
+  wire wb_join = w_joins && (w_final_reason == `HYL_WAIT_WB);
+  wire wb_leave = (w_leave && (w_old_reason == `HYL_WAIT_WB)) || direct_take;
+  wire snpq_join = w_joins && (w_final_reason == `HYL_WAIT_SNPQ);
+  wire snpq_leave = w_leave && (w_old_reason == `HYL_WAIT_SNPQ);
+
+  reg [`HYL_POS_W-1:0] set_count_reg;
+  reg [`HYL_POS_W-1:0] set_count_live;
   always @(*) begin
-    own_count     = {`HYL_POS_W{1'b0}};
-    wb_count      = {`HYL_POS_W{1'b0}};
-    wb_stay_count = {`HYL_POS_W{1'b0}};
-    snpq_count    = {`HYL_POS_W{1'b0}};
+    set_count_live = {`HYL_POS_W{1'b0}};
     for (i = 0; i < NUM_ALL; i = i + 1) begin
-      if (e_member[i] && (e_reason[i] == w_reason) &&
-          ((w_reason != `HYL_WAIT_SET) || (e_line[i][SET_W-1:0] == w_set))) begin
-        own_count = own_count + 1'b1;
-      end
-      if (e_member[i] && (e_reason[i] == `HYL_WAIT_WB)) begin
-        wb_count = wb_count + 1'b1;
-        if (direct_id != i[`HYL_ID_W-1:0]) begin
-          wb_stay_count = wb_stay_count + 1'b1;
-        end
-      end
-      if (e_member[i] && (e_reason[i] == `HYL_WAIT_SNPQ)) begin
-        snpq_count = snpq_count + 1'b1;
+      if (e_member[i] && (e_reason[i] == `HYL_WAIT_SET) && (e_line[i][SET_W-1:0] == d_set)) begin
+        set_count_live = set_count_live + 1'b1;
       end
     end
   end
 
+  always @(posedge clk) begin
+    if (rst) begin
+      wb_count_reg   <= {`HYL_POS_W{1'b0}};
+      snpq_count_reg <= {`HYL_POS_W{1'b0}};
+      set_count_reg  <= {`HYL_POS_W{1'b0}};
+    end else begin
+      wb_count_reg   <= wb_count_reg + {{(`HYL_POS_W - 1){1'b0}}, wb_join} -
+          {{(`HYL_POS_W - 1){1'b0}}, wb_leave};
+      snpq_count_reg <= snpq_count_reg + {{(`HYL_POS_W - 1){1'b0}}, snpq_join} -
+          {{(`HYL_POS_W - 1){1'b0}}, snpq_leave};
+      set_count_reg <= set_count_live;
+    end
+  end
+
+  // The entry that takes a writeback buffer entry directly is the head of
+  // the writeback queue and leaves it in this cycle
+  wire [`HYL_POS_W-1:0] wb_stay_count = wb_count_reg - 1'b1;
+  wire [`HYL_POS_W-1:0] own_count = (w_reason == `HYL_WAIT_SET) ? set_count_reg :
+      (w_reason == `HYL_WAIT_SNPQ) ? snpq_count_reg : wb_count_reg;
+
   wire join_wb = hold_wb || (!hold_snpq && (w_reason == `HYL_WAIT_WB));
-  wire [`HYL_POS_W-1:0] join_pos = join_wb ? (direct_take ? wb_stay_count : wb_count) :
-      hold_snpq ? snpq_count : own_count;
+  wire [`HYL_POS_W-1:0] join_pos = join_wb ? (direct_take ? wb_stay_count : wb_count_reg) :
+      hold_snpq ? snpq_count_reg : own_count;
   wire leave_valid = w_leave || direct_take;
   wire [`HYL_WAIT_W-1:0] leave_reason = direct_take ? `HYL_WAIT_WB : w_old_reason;
   wire [SET_W-1:0] leave_set = w_set;
@@ -630,27 +672,37 @@ module hyl_tracker #(
   end
 
   // Writeback sends and cancels, one of each per cycle
-  reg [`HYL_ID_W-1:0] send_id;
-  reg [`HYL_ID_W-1:0] cancel_id;
+  wire [NUM_ENT-1:0] send_want = e_send_req[NUM_ENT-1:0];
+  wire [NUM_ENT-1:0] cancel_want = e_cancel_req[NUM_ENT-1:0];
+  wire [NUM_ENT-1:0] send_first = send_want & (~send_want + 1'b1);
+  wire [NUM_ENT-1:0] cancel_first = cancel_want & (~cancel_want + 1'b1);
+  reg [`HYL_WB_W-1:0] send_index;
+  reg [`HYL_WB_W-1:0] cancel_index;
+  reg [`HYL_LINE_W-1:0] send_own_line;
+  reg send_maint;
   always @(*) begin
-    send_id   = {`HYL_ID_W{1'b0}};
-    cancel_id = {`HYL_ID_W{1'b0}};
-    for (i = NUM_ENT - 1; i >= 0; i = i - 1) begin
-      if (e_send_req[i]) begin
-        send_id = i[`HYL_ID_W-1:0];
+    send_index    = {`HYL_WB_W{1'b0}};
+    cancel_index  = {`HYL_WB_W{1'b0}};
+    send_own_line = {`HYL_LINE_W{1'b0}};
+    send_maint    = 1'b0;
+    for (i = 0; i < NUM_ENT; i = i + 1) begin
+      if (send_first[i]) begin
+        send_index    = send_index | e_wb_index[i];
+        send_own_line = send_own_line | e_line[i];
+        send_maint    = send_maint | (e_agent[i] == `HYL_MAINT_AGENT);
       end
-      if (e_cancel_req[i]) begin
-        cancel_id = i[`HYL_ID_W-1:0];
+      if (cancel_first[i]) begin
+        cancel_index = cancel_index | e_wb_index[i];
       end
     end
   end
   assign wb_send_valid = |e_send_req;
-  assign wb_send_index = e_wb_index[send_id];
+  assign wb_send_index = send_index;
   // A maintenance entry's own line is the one it writes
-  assign wb_send_line    = (e_agent[send_id] == `HYL_MAINT_AGENT) ? e_line[send_id] :
-      {victim_high_reg[e_wb_index[send_id]], e_line[send_id][SET_W-1:0]};
+  assign wb_send_line = send_maint ? send_own_line :
+      {victim_high_reg[send_index], send_own_line[SET_W-1:0]};
   assign wb_cancel_valid = w_wb_drop || (|e_cancel_req);
-  assign wb_cancel_index = w_wb_drop ? e_wb_index[w_id] : e_wb_index[cancel_id];
+  assign wb_cancel_index = w_wb_drop ? e_wb_index[w_id] : cancel_index;
   wire cancel_ack = wb_cancel_valid && !w_wb_drop;
 
   // Memory reads in the order they were decided
@@ -701,19 +753,15 @@ module hyl_tracker #(
   end
   assign m_ddat_req = write_in_3 ? {`HYL_NUM_AGENTS{1'b0}} : ddat_want;
 
-  reg [`HYL_ENTRY_W-1:0] go_entry;
-  reg go_found;
+  reg [NUM_ENT-1:0] go_match;
   always @(*) begin
-    go_entry = {`HYL_ENTRY_W{1'b0}};
-    go_found = 1'b0;
-    for (i = NUM_ENT - 1; i >= 0; i = i - 1) begin
-      if (e_ddat_ready[i] && (e_agent[i] == m_ddat_go_agent)) begin
-        go_entry = i[`HYL_ENTRY_W-1:0];
-        go_found = 1'b1;
-      end
+    for (i = 0; i < NUM_ENT; i = i + 1) begin
+      go_match[i] = e_ddat_ready[i] && (e_agent[i] == m_ddat_go_agent);
     end
   end
-  wire go_take = m_ddat_go && go_found;
+  wire [NUM_ENT-1:0] go_first = go_match & (~go_match + 1'b1);
+  wire [`HYL_ENTRY_W-1:0] go_entry = entry_of(go_first);
+  wire go_take = m_ddat_go && (|go_match);
 
   reg [2:0] beat_valid_reg;
   reg [`HYL_ENTRY_W-1:0] beat_entry_reg[0:3];
@@ -747,21 +795,19 @@ module hyl_tracker #(
   reg [`HYL_NUM_CORES-1:0] wback_reg;
   reg [`HYL_NUM_CORES-1:0] wback_next;
   reg [`HYL_CORE_W-1:0] wback_core;
-  reg [`HYL_ENTRY_W-1:0] comp_entry;
   always @(*) begin
     wback_core = {`HYL_CORE_W{1'b0}};
-    comp_entry = {`HYL_ENTRY_W{1'b0}};
     for (i = `HYL_NUM_CORES - 1; i >= 0; i = i - 1) begin
       if (wback_reg[i]) begin
         wback_core = i[`HYL_CORE_W-1:0];
       end
     end
-    for (i = NUM_ENT - 1; i >= 0; i = i - 1) begin
-      if (e_comp_pend[i]) begin
-        comp_entry = i[`HYL_ENTRY_W-1:0];
-      end
-    end
   end
+  // Writeback slots answer with WbAck alone
+  wire [NUM_ENT-1:0] comp_want = e_comp_pend[NUM_ENT-1:0];
+  wire unused_slot_comp = &{1'b0, e_comp_pend[NUM_ALL-1:NUM_ENT]};
+  wire [NUM_ENT-1:0] comp_first = comp_want & (~comp_want + 1'b1);
+  wire [`HYL_ENTRY_W-1:0] comp_entry = entry_of(comp_first);
   wire wback_any = |wback_reg;
   wire comp_any = |e_comp_pend[NUM_ENT-1:0];
 
@@ -772,11 +818,32 @@ module hyl_tracker #(
   wire drsp_wback = drsp_held_reg ? drsp_held_wback_reg : wback_any;
   wire [`HYL_ENTRY_W-1:0] drsp_index = drsp_held_reg ? drsp_held_index_reg :
       (wback_any ? {2'b00, wback_core} : comp_entry);
-  wire [`HYL_ID_W-1:0] drsp_id = {1'b0, drsp_index};
   assign m_drsp_valid = drsp_held_reg || wback_any || comp_any;
+
+  // Entry of a Comp, IoReady or IoDone
+  reg [NUM_ENT-1:0] drsp_hot;
+  reg [`HYL_AGENT_W-1:0] drsp_agent;
+  reg [`HYL_TXID_W-1:0] drsp_txid;
+  reg drsp_io;
+  reg drsp_io_ended;
+  always @(*) begin
+    drsp_agent    = {`HYL_AGENT_W{1'b0}};
+    drsp_txid     = {`HYL_TXID_W{1'b0}};
+    drsp_io       = 1'b0;
+    drsp_io_ended = 1'b0;
+    for (i = 0; i < NUM_ENT; i = i + 1) begin
+      drsp_hot[i] = drsp_held_reg ? (drsp_held_index_reg == i[`HYL_ENTRY_W-1:0]) : comp_first[i];
+      if (drsp_hot[i]) begin
+        drsp_agent    = drsp_agent | e_agent[i];
+        drsp_txid     = drsp_txid | e_txid[i];
+        drsp_io       = drsp_io | e_op[i][2];
+        drsp_io_ended = drsp_io_ended | e_io_ended[i];
+      end
+    end
+  end
   // Comp answers an Upgrade, IoReady and IoDone an I/O write
-  wire [1:0] drsp_op = !e_op[drsp_id][2] ? `HYL_DRSP_COMP :
-      e_io_ended[drsp_id] ? `HYL_DRSP_IO_DONE : `HYL_DRSP_IO_READY;
+  wire [1:0] drsp_op = !drsp_io ? `HYL_DRSP_COMP :
+      drsp_io_ended ? `HYL_DRSP_IO_DONE : `HYL_DRSP_IO_READY;
   wire drsp_send = m_drsp_valid && m_drsp_ready;
   assign m_drsp_flit = drsp_wback ? {
     {1'b0, drsp_index[`HYL_CORE_W-1:0]},
@@ -785,7 +852,7 @@ module hyl_tracker #(
     MY_SLICE,
     {`HYL_TXID_W{1'b0}},
       `HYL_DRSP_WB_ACK
-      } : {e_agent[drsp_id], 1'b0, drsp_index, MY_SLICE, e_txid[drsp_id], drsp_op};
+      } : {drsp_agent, 1'b0, drsp_index, MY_SLICE, drsp_txid, drsp_op};
 
   always @(*) begin
     wback_next = wback_reg;
@@ -832,7 +899,6 @@ module hyl_tracker #(
       commit_presence_in;
 
   // Entries and slots
-  wire [`HYL_ID_W-1:0] ret0_id = {1'b0, srsp_entry};
   wire [`HYL_ID_W-1:0] join_pred = tail_id;
   wire [NUM_ALL-1:0] slot_hold = {alloc_late_reg, {NUM_ENT{1'b0}}};
   wire [NUM_ALL-1:0] entry_want;
@@ -911,8 +977,9 @@ module hyl_tracker #(
           e_wb_reserved[g] && (e_wb_index[g] == da_done_slot[`HYL_WB_W-1:0]) && e_victim_phase[g];
 
       hyl_tracker_entry #(
-          .IS_WB(IS_WB),
-          .SET_W(SET_W)
+          .IS_WB  (IS_WB),
+          .SET_W  (SET_W),
+          .NUM_IDS(NUM_IDS)
       ) u_entry (
           .clk(clk),
           .rst(rst),
@@ -931,13 +998,10 @@ module hyl_tracker #(
           .join_valid(s1_first && (s1_id == ID)),
           .join_head(join_head),
           .join_pred(join_pred),
-          .untail((s1_first && tail_found && !tail_retires && (tail_id == ID)) ||
-              (arrival_untail && (arrival_tail == ID)) ||
+          .untail((s1_first && tail_found && !tail_retires && tail_match[g]) ||
+              (arrival_untail && arrival_match[g]) ||
               (entry_alloc && arrival_behind_s1 && (s1_id == ID))),
-          .ret0_valid(comp_ack_take),
-          .ret0_id(ret0_id),
-          .ret1_valid(slot_retire || io_retire),
-          .ret1_id(slot_retire ? slot_retire_id : io_retire_id),
+          .retire_hot(retire_hot),
           .w_take(w_valid && (w_id == ID)),
           .w_act(w_final_act),
           .w_reason(w_final_reason),
@@ -965,7 +1029,7 @@ module hyl_tracker #(
           .rel_valid(rel_valid),
           .rel_set(rel_set),
           .mask_update(mask_update),
-          .wb_direct_take(direct_take && (direct_id == ID)),
+          .wb_direct_take(!IS_WB && direct_take && e_direct_want[g]),
           .snpq_avail(snpq_avail),
           .srsp_take(snp_resp_take && mine_srsp),
           .srsp_data(srsp_body[`HYL_SRSP_DATA]),
@@ -976,17 +1040,18 @@ module hyl_tracker #(
           .mem_done(rd_done_valid && !IS_WB && (rd_done_entry == ID[`HYL_ENTRY_W-1:0])),
           .mem_err(rd_done_err),
           .vread_done(vread_here),
-          .wb_req_ack(((send_id == ID) && wb_send_valid) || ((cancel_id == ID) && cancel_ack)),
+          .wb_req_ack(!IS_WB && ((send_first[g%NUM_ENT] && wb_send_valid) ||
+              (cancel_first[g%NUM_ENT] && cancel_ack))),
           .arr_beat0(!IS_WB && arr_beat0 && (arr_entry == ID[`HYL_ENTRY_W-1:0])),
-          .ddat_take(!IS_WB && go_take && (go_entry == ID[`HYL_ENTRY_W-1:0])),
-          .comp_sent(!IS_WB && drsp_send && !drsp_wback && (drsp_index == ID[`HYL_ENTRY_W-1:0])),
+          .ddat_take(!IS_WB && go_take && go_first[g%NUM_ENT]),
+          .comp_sent(!IS_WB && drsp_send && !drsp_wback && drsp_hot[g%NUM_ENT]),
           .commit_take(commit_valid && (commit_id == ID)),
           .commit_err(commit_read_err),
           .comp_ack(comp_ack_mine),
-          .slot_done(IS_WB && slot_retire && (slot_retire_id == ID)),
+          .slot_done(IS_WB && retire_hot[g]),
           .io_end_take(!IS_WB && io_end_take && (io_end_entry == ID[`HYL_ENTRY_W-1:0])),
           .io_cancel(io_end_cancel),
-          .io_retire(!IS_WB && io_retire && (io_retire_id == ID)),
+          .io_retire(!IS_WB && io_retire && late_retire_first[g%NUM_ENT]),
           .valid(e_valid[g]),
           .line(e_line[g]),
           .agent(e_agent[g]),
@@ -1031,6 +1096,8 @@ module hyl_tracker #(
       assign req_want[g] = entry_want[g] && !slot_hold[g];
       assign req_class[g*2+:2] = senior[g] ? 2'd3 : entry_class[g*2+:2];
       assign req_line[g*`HYL_LINE_W+:`HYL_LINE_W] = e_line[g];
+      assign req_set_next[g*SET_W+:SET_W] = alloc_here ? alloc_line[SET_W-1:0] :
+          e_line[g][SET_W-1:0];
       assign req_set_member[g] = e_member[g] && (e_reason[g] == `HYL_WAIT_SET);
       if (g < NUM_ENT) begin : g_lock
         assign ent_holds[g] = e_holds[g];

@@ -11,8 +11,9 @@
 // writes the tag and commits, and the entry retires once the buffer entry
 // has been sent or cancelled.
 module hyl_tracker_entry #(
-    parameter IS_WB = 0,
-    parameter SET_W = `HYL_SET_W
+    parameter IS_WB   = 0,
+    parameter SET_W   = `HYL_SET_W,
+    parameter NUM_IDS = 1 << `HYL_ID_W
 ) (
     input wire clk,
     input wire rst,
@@ -36,10 +37,7 @@ module hyl_tracker_entry #(
     input wire                 join_head,
     input wire [`HYL_ID_W-1:0] join_pred,
     input wire                 untail,
-    input wire                 ret0_valid,
-    input wire [`HYL_ID_W-1:0] ret0_id,
-    input wire                 ret1_valid,
-    input wire [`HYL_ID_W-1:0] ret1_id,
+    input wire [  NUM_IDS-1:0] retire_hot,
 
     // Pass result
     input wire                   w_take,
@@ -219,7 +217,7 @@ module hyl_tracker_entry #(
   wire is_eviction = (IS_WB != 0);
   wire evict_clean = op_reg[1:0] == `HYL_URSP_EVICT_CLEAN;
   wire slot_data_in = evict_clean || (beats_reg == 2'b11);
-  wire pred_retires = (ret0_valid && (ret0_id == pred_reg)) || (ret1_valid && (ret1_id == pred_reg));
+  wire pred_retires = retire_hot[pred_reg];
   wire data_in = !snp_data_reg || (beats_reg == 2'b11);
   wire victim_settled = vict_reg && !vict_wait_reg && (snp_count_reg == 4'd0) && data_in;
   wire snoop_dirty_data = snp_dirty_reg && snp_data_reg;
