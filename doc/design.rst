@@ -29,8 +29,9 @@ banks by set[1:0] (PA[7:6]). It contains the following units.
 ================  ========================================  ==================================================
 Unit              Modules                                   Job
 ================  ========================================  ==================================================
-Tracker           ``hyl_tracker``, ``hyl_tracker_entry``    32 request entries, 8 writeback slots, line lists,
-                                                            wait queues, read-data and response senders
+Tracker           ``hyl_tracker``, ``hyl_tracker_entry``,   32 request entries, 8 writeback slots, line lists,
+                  ``hyl_tracker_lists``,                    wait queues, read-data and response senders
+                  ``hyl_tracker_send``
 Tag pipeline      ``hyl_tag_pipe``, ``hyl_tag_arb``         Pass arbitration, tag and replacement SRAMs,
                                                             compare, decide, write, victim re-read
 Replacement       ``hyl_repl``                              RRPV update, DRRIP selector, victim choice

@@ -326,9 +326,9 @@ bind hyl_tracker hyl_tracker_chk #(
     .e_member       (e_member),
     .e_reason       (e_reason),
     .e_direct_want  (e_direct_want),
-    .wb_count_reg   (wb_count_reg),
-    .snpq_count_reg (snpq_count_reg),
-    .set_count_reg  (set_count_reg),
+    .wb_count_reg   (wb_count),
+    .snpq_count_reg (snpq_count),
+    .set_count_reg  (set_count),
     .w_parked       (w_parked),
     .w_final_reason (w_final_reason),
     .w_set          (w_set)

@@ -171,23 +171,9 @@ module hyl_tracker #(
   localparam NUM_ENT = `HYL_ENTRIES;
   localparam NUM_ALL = `HYL_ENTRIES + `HYL_NUM_CORES;
   localparam NUM_IDS = 1 << `HYL_ID_W;
-  localparam [`HYL_SLICE_W-1:0] MY_SLICE = SLICE_ID;
 
   integer i;
   genvar g;
-
-  function [`HYL_ID_W-1:0] index_of;
-    input [NUM_ALL-1:0] hot;
-    integer k;
-    begin
-      index_of = {`HYL_ID_W{1'b0}};
-      for (k = 0; k < NUM_ALL; k = k + 1) begin
-        if (hot[k]) begin
-          index_of = index_of | k[`HYL_ID_W-1:0];
-        end
-      end
-    end
-  endfunction
 
   function [`HYL_ENTRY_W-1:0] entry_of;
     input [NUM_ENT-1:0] hot;
@@ -486,42 +472,72 @@ module hyl_tracker #(
   // eviction at its first pass. When both join one line in the same cycle,
   // the eviction goes first.
   wire s1_first = s1_valid && !e_joined[s1_id];
-  reg [NUM_ALL-1:0] tail_match;
-  always @(*) begin
-    for (i = 0; i < NUM_ALL; i = i + 1) begin
-      tail_match[i] = e_tail[i] && (e_line[i] == s1_line) && (s1_id != i[`HYL_ID_W-1:0]);
-    end
-  end
-  wire [`HYL_ID_W-1:0] tail_id = index_of(tail_match);
-  wire tail_found = |tail_match;
-  wire tail_retires = |(tail_match & retire_hot[NUM_ALL-1:0]);
+  wire [NUM_ALL-1:0] tail_match;
+  wire [`HYL_ID_W-1:0] tail_id;
+  wire tail_found;
+  wire tail_retires;
+  wire [NUM_ALL-1:0] arrival_match;
+  wire arrival_behind_s1;
+  wire [`HYL_ID_W-1:0] arrival_pred;
+  wire arrival_head;
+  wire arrival_untail;
   wire join_head = !tail_found || tail_retires;
   assign s1_head = !s1_first || join_head;
 
-  // The fabric's line and the walker's are both compared, and the
-  // allocation picks a result, to keep the compare off the allocation
-  wire [`HYL_LINE_W-1:0] fabric_line = req_body[`HYL_REQ_LINE];
-  reg [NUM_ALL-1:0] fabric_match;
-  reg [NUM_ALL-1:0] walker_match;
-  always @(*) begin
-    for (i = 0; i < NUM_ALL; i = i + 1) begin
-      fabric_match[i] = e_tail[i] && (e_line[i] == fabric_line);
-      walker_match[i] = e_tail[i] && (e_line[i] == s_maint_line);
-    end
-  end
-  wire fabric_behind_s1 = s1_first && (s1_line == fabric_line);
-  wire walker_behind_s1 = s1_first && (s1_line == s_maint_line);
-  wire fabric_tail_retires = |(fabric_match & retire_hot[NUM_ALL-1:0]);
-  wire walker_tail_retires = |(walker_match & retire_hot[NUM_ALL-1:0]);
+  // Entry state for the list and sender units
+  wire [`HYL_LINE_W*NUM_ALL-1:0] all_line;
+  wire [`HYL_WAIT_W*NUM_ALL-1:0] all_reason;
+  wire [`HYL_AGENT_W*NUM_ENT-1:0] ent_agent;
+  wire [`HYL_TXID_W*NUM_ENT-1:0] ent_txid;
+  wire [2*NUM_ENT-1:0] ent_grant;
+  wire [`HYL_WB_W*NUM_ENT-1:0] ent_wb_index;
+  wire [NUM_ENT-1:0] ent_io;
 
-  wire [NUM_ALL-1:0] arrival_match = maint_alloc ? walker_match : fabric_match;
-  wire arrival_found = maint_alloc ? (|walker_match) : (|fabric_match);
-  wire arrival_behind_s1 = maint_alloc ? walker_behind_s1 : fabric_behind_s1;
-  wire arrival_tail_retires = maint_alloc ? walker_tail_retires : fabric_tail_retires;
-  wire [`HYL_ID_W-1:0] arrival_tail = index_of(arrival_match);
-  wire [`HYL_ID_W-1:0] arrival_pred = arrival_behind_s1 ? s1_id : arrival_tail;
-  wire arrival_head = !arrival_behind_s1 && (!arrival_found || arrival_tail_retires);
-  wire arrival_untail = entry_alloc && !arrival_behind_s1 && arrival_found && !arrival_tail_retires;
+  // Queue sizes
+  wire [`HYL_POS_W-1:0] wb_count;
+  wire [`HYL_POS_W-1:0] snpq_count;
+  wire [`HYL_POS_W-1:0] set_count;
+  wire wb_join;
+  wire wb_leave;
+  wire snpq_join;
+  wire snpq_leave;
+
+  hyl_tracker_lists #(
+      .SET_W  (SET_W),
+      .NUM_ALL(NUM_ALL)
+  ) u_lists (
+      .clk              (clk),
+      .rst              (rst),
+      .ent_tail         (e_tail),
+      .ent_line         (all_line),
+      .ent_member       (e_member[NUM_ALL-1:0]),
+      .ent_reason       (all_reason),
+      .retire_hot       (retire_hot[NUM_ALL-1:0]),
+      .s1_first         (s1_first),
+      .s1_id            (s1_id),
+      .s1_line          (s1_line),
+      .tail_match       (tail_match),
+      .tail_id          (tail_id),
+      .tail_found       (tail_found),
+      .tail_retires     (tail_retires),
+      .fabric_line      (req_body[`HYL_REQ_LINE]),
+      .walker_line      (s_maint_line),
+      .maint_alloc      (maint_alloc),
+      .entry_alloc      (entry_alloc),
+      .arrival_match    (arrival_match),
+      .arrival_behind_s1(arrival_behind_s1),
+      .arrival_pred     (arrival_pred),
+      .arrival_head     (arrival_head),
+      .arrival_untail   (arrival_untail),
+      .d_set            (d_set),
+      .wb_join          (wb_join),
+      .wb_leave         (wb_leave),
+      .snpq_join        (snpq_join),
+      .snpq_leave       (snpq_leave),
+      .wb_count         (wb_count),
+      .snpq_count       (snpq_count),
+      .set_count        (set_count)
+  );
 
   // Pass information in S1
   assign s1_agent = e_agent[s1_id];
@@ -545,10 +561,8 @@ module hyl_tracker #(
   // Write-stage checks against the writeback buffer and the snoop queue
   wire [`HYL_WAIT_W-1:0] w_old_reason = e_reason[w_id];
   wire w_member = e_member[w_id];
-  reg [`HYL_POS_W-1:0] wb_count_reg;
-  reg [`HYL_POS_W-1:0] snpq_count_reg;
-  wire wb_waiters = wb_count_reg != {`HYL_POS_W{1'b0}};
-  wire snpq_waiters = snpq_count_reg != {`HYL_POS_W{1'b0}};
+  wire wb_waiters = wb_count != {`HYL_POS_W{1'b0}};
+  wire snpq_waiters = snpq_count != {`HYL_POS_W{1'b0}};
   // Writeback buffer entries go to waiters strictly in age order. The head
   // waiter takes its entry while parked and passes again holding it, so the
   // queue drains as fast as entries come free. A pass that ends up not
@@ -591,45 +605,20 @@ module hyl_tracker #(
   // change only by passes. The pass's own entry needs no exclusion, since it
   // is counted only when it stays in that queue and keeps its position.
   wire w_joins = w_parked && (!w_member || (w_final_reason != w_old_reason));
-  wire wb_join = w_joins && (w_final_reason == `HYL_WAIT_WB);
-  wire wb_leave = (w_leave && (w_old_reason == `HYL_WAIT_WB)) || direct_take;
-  wire snpq_join = w_joins && (w_final_reason == `HYL_WAIT_SNPQ);
-  wire snpq_leave = w_leave && (w_old_reason == `HYL_WAIT_SNPQ);
-
-  reg [`HYL_POS_W-1:0] set_count_reg;
-  reg [`HYL_POS_W-1:0] set_count_live;
-  always @(*) begin
-    set_count_live = {`HYL_POS_W{1'b0}};
-    for (i = 0; i < NUM_ALL; i = i + 1) begin
-      if (e_member[i] && (e_reason[i] == `HYL_WAIT_SET) && (e_line[i][SET_W-1:0] == d_set)) begin
-        set_count_live = set_count_live + 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst) begin
-      wb_count_reg   <= {`HYL_POS_W{1'b0}};
-      snpq_count_reg <= {`HYL_POS_W{1'b0}};
-      set_count_reg  <= {`HYL_POS_W{1'b0}};
-    end else begin
-      wb_count_reg   <= wb_count_reg + {{(`HYL_POS_W - 1){1'b0}}, wb_join} -
-          {{(`HYL_POS_W - 1){1'b0}}, wb_leave};
-      snpq_count_reg <= snpq_count_reg + {{(`HYL_POS_W - 1){1'b0}}, snpq_join} -
-          {{(`HYL_POS_W - 1){1'b0}}, snpq_leave};
-      set_count_reg <= set_count_live;
-    end
-  end
+  assign wb_join = w_joins && (w_final_reason == `HYL_WAIT_WB);
+  assign wb_leave = (w_leave && (w_old_reason == `HYL_WAIT_WB)) || direct_take;
+  assign snpq_join = w_joins && (w_final_reason == `HYL_WAIT_SNPQ);
+  assign snpq_leave = w_leave && (w_old_reason == `HYL_WAIT_SNPQ);
 
   // The entry that takes a writeback buffer entry directly is the head of
   // the writeback queue and leaves it in this cycle
-  wire [`HYL_POS_W-1:0] wb_stay_count = wb_count_reg - 1'b1;
-  wire [`HYL_POS_W-1:0] own_count = (w_reason == `HYL_WAIT_SET) ? set_count_reg :
-      (w_reason == `HYL_WAIT_SNPQ) ? snpq_count_reg : wb_count_reg;
+  wire [`HYL_POS_W-1:0] wb_stay_count = wb_count - 1'b1;
+  wire [`HYL_POS_W-1:0] own_count = (w_reason == `HYL_WAIT_SET) ? set_count :
+      (w_reason == `HYL_WAIT_SNPQ) ? snpq_count : wb_count;
 
   wire join_wb = hold_wb || (!hold_snpq && (w_reason == `HYL_WAIT_WB));
-  wire [`HYL_POS_W-1:0] join_pos = join_wb ? (direct_take ? wb_stay_count : wb_count_reg) :
-      hold_snpq ? snpq_count_reg : own_count;
+  wire [`HYL_POS_W-1:0] join_pos = join_wb ? (direct_take ? wb_stay_count : wb_count) :
+      hold_snpq ? snpq_count : own_count;
   wire leave_valid = w_leave || direct_take;
   wire [`HYL_WAIT_W-1:0] leave_reason = direct_take ? `HYL_WAIT_WB : w_old_reason;
   wire [SET_W-1:0] leave_set = w_set;
@@ -660,227 +649,87 @@ module hyl_tracker #(
     pool_index_reg[1] <= pool_index_next[1];
   end
 
-  // Victim lines by writeback buffer entry. A victim lies in the set of the
-  // entry that evicts it, so only the bits above the set index are kept and
-  // the set comes back from the entry's own line.
-  reg [`HYL_LINE_W-1:SET_W] victim_high_reg[0:`HYL_WB_ENTRIES-1];
-  wire unused_victim_set = &{1'b0, v_line[SET_W-1:0]};
-  always @(posedge clk) begin
-    if (v_valid && e_wb_reserved[v_id]) begin
-      victim_high_reg[e_wb_index[v_id]] <= v_line[`HYL_LINE_W-1:SET_W];
-    end
-  end
-
-  // Writeback sends and cancels, one of each per cycle
-  wire [NUM_ENT-1:0] send_want = e_send_req[NUM_ENT-1:0];
-  wire [NUM_ENT-1:0] cancel_want = e_cancel_req[NUM_ENT-1:0];
-  wire [NUM_ENT-1:0] send_first = send_want & (~send_want + 1'b1);
-  wire [NUM_ENT-1:0] cancel_first = cancel_want & (~cancel_want + 1'b1);
-  reg [`HYL_WB_W-1:0] send_index;
-  reg [`HYL_WB_W-1:0] cancel_index;
-  reg [`HYL_LINE_W-1:0] send_own_line;
-  reg send_maint;
-  always @(*) begin
-    send_index    = {`HYL_WB_W{1'b0}};
-    cancel_index  = {`HYL_WB_W{1'b0}};
-    send_own_line = {`HYL_LINE_W{1'b0}};
-    send_maint    = 1'b0;
-    for (i = 0; i < NUM_ENT; i = i + 1) begin
-      if (send_first[i]) begin
-        send_index    = send_index | e_wb_index[i];
-        send_own_line = send_own_line | e_line[i];
-        send_maint    = send_maint | (e_agent[i] == `HYL_MAINT_AGENT);
-      end
-      if (cancel_first[i]) begin
-        cancel_index = cancel_index | e_wb_index[i];
-      end
-    end
-  end
-  assign wb_send_valid = |e_send_req;
-  assign wb_send_index = send_index;
-  // A maintenance entry's own line is the one it writes
-  assign wb_send_line = send_maint ? send_own_line :
-      {victim_high_reg[send_index], send_own_line[SET_W-1:0]};
-  assign wb_cancel_valid = w_wb_drop || (|e_cancel_req);
-  assign wb_cancel_index = w_wb_drop ? e_wb_index[w_id] : cancel_index;
-  wire cancel_ack = wb_cancel_valid && !w_wb_drop;
-
-  // Memory reads in the order they were decided
+  // Senders toward the fabric and the memory handler
   wire read_push = w_go && w_mem_read;
-  wire read_head_valid;
-  wire [`HYL_ENTRY_W-1:0] read_head;
-  // The queue never overflows: an entry has at most one read queued
+  // The queue never overflows, since an entry has at most one read queued
   wire read_fifo_ready;
-  wire [5:0] read_fifo_count;
-  wire unused_read_fifo = &{1'b0, read_fifo_ready, read_fifo_count};
-
-  hyl_fifo #(
-      .DEPTH(NUM_ENT),
-      .WIDTH(`HYL_ENTRY_W)
-  ) u_read_queue (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(read_push),
-      .s_ready(read_fifo_ready),
-      .s_data (w_id[`HYL_ENTRY_W-1:0]),
-      .m_valid(read_head_valid),
-      .m_ready(rd_ready),
-      .m_data (read_head),
-      .count  (read_fifo_count)
-  );
-
-  assign rd_valid = read_head_valid;
-  assign rd_entry = read_head;
-  assign rd_line  = e_line[{1'b0, read_head}];
-
-  // Read data toward the fabric. A destination's go arrives one cycle after the
-  // request, and beat 0 leaves three cycles after the go. A request is held
-  // back when a data array write would take the buffer's read port in the
-  // cycle our beat 0 read needs it.
+  // Read by the bound checker only
+  wire unused_checker_only = &{1'b0, read_fifo_ready, e_io_ended[NUM_IDS-1:NUM_ENT]};
+  wire go_take;
+  wire [NUM_ENT-1:0] go_first;
+  wire [NUM_ENT-1:0] comp_sent;
+  wire [NUM_ENT-1:0] wb_req_ack;
   wire arr_beat0 = arr_wr_valid && !arr_wr_beat && !arr_wr_slot[`HYL_SLOT_W-1];
   wire [`HYL_ENTRY_W-1:0] arr_entry = arr_wr_slot[`HYL_ENTRY_W-1:0];
-  reg [`HYL_NUM_AGENTS-1:0] ddat_want;
-  always @(*) begin
-    ddat_want = {`HYL_NUM_AGENTS{1'b0}};
-    for (i = 0; i < NUM_ENT; i = i + 1) begin
-      if (e_ddat_ready[i]) begin
-        ddat_want[e_agent[i]] = 1'b1;
-      end
-    end
-    if (arr_beat0) begin
-      ddat_want[e_agent[{1'b0, arr_entry}]] = 1'b1;
-    end
-  end
-  assign m_ddat_req = write_in_3 ? {`HYL_NUM_AGENTS{1'b0}} : ddat_want;
-
-  reg [NUM_ENT-1:0] go_match;
-  always @(*) begin
-    for (i = 0; i < NUM_ENT; i = i + 1) begin
-      go_match[i] = e_ddat_ready[i] && (e_agent[i] == m_ddat_go_agent);
-    end
-  end
-  wire [NUM_ENT-1:0] go_first = go_match & (~go_match + 1'b1);
-  wire [`HYL_ENTRY_W-1:0] go_entry = entry_of(go_first);
-  wire go_take = m_ddat_go && (|go_match);
-
-  reg [2:0] beat_valid_reg;
-  reg [`HYL_ENTRY_W-1:0] beat_entry_reg[0:3];
-  always @(posedge clk) begin
-    if (rst) begin
-      beat_valid_reg <= 3'd0;
-    end else begin
-      beat_valid_reg <= {beat_valid_reg[1:0], go_take};
-    end
-    beat_entry_reg[0] <= go_entry;
-    beat_entry_reg[1] <= beat_entry_reg[0];
-    beat_entry_reg[2] <= beat_entry_reg[1];
-    beat_entry_reg[3] <= beat_entry_reg[2];
-  end
-
-  // The buffer never refuses these reads; the bound checker asserts it
-  wire unused_out_rd_ready = out_rd_ready;
-  assign out_rd_valid = beat_valid_reg[1] || beat_valid_reg[2];
-  assign out_rd_slot  = {1'b0, beat_valid_reg[1] ? beat_entry_reg[1] : beat_entry_reg[2]};
-  assign out_rd_beat  = !beat_valid_reg[1];
-
-  wire [`HYL_ENTRY_W-1:0] flit_entry = beat_valid_reg[2] ? beat_entry_reg[2] : beat_entry_reg[3];
-  wire flit_beat = !beat_valid_reg[2];
-  wire [1:0] flit_grant = out_rd_err ? `HYL_GRANT_NONE : e_grant[{1'b0, flit_entry}];
-  assign m_ddat_valid = out_rd_data_valid;
-  assign m_ddat_flit = {
-    out_rd_data, flit_beat, out_rd_err, flit_grant, flit_entry, MY_SLICE, e_txid[{1'b0, flit_entry}]
+  // Writeback slots send nothing and answer with WbAck alone
+  wire unused_slot_send = &{
+    1'b0,
+    e_send_req[NUM_ALL-1:NUM_ENT],
+    e_cancel_req[NUM_ALL-1:NUM_ENT],
+    e_comp_pend[NUM_ALL-1:NUM_ENT],
+    e_ddat_ready[NUM_ALL-1:NUM_ENT]
   };
 
-  // Responses: WbAck after a slot's commit, Comp for a granted Upgrade
-  reg [`HYL_NUM_CORES-1:0] wback_reg;
-  reg [`HYL_NUM_CORES-1:0] wback_next;
-  reg [`HYL_CORE_W-1:0] wback_core;
-  always @(*) begin
-    wback_core = {`HYL_CORE_W{1'b0}};
-    for (i = `HYL_NUM_CORES - 1; i >= 0; i = i - 1) begin
-      if (wback_reg[i]) begin
-        wback_core = i[`HYL_CORE_W-1:0];
-      end
-    end
-  end
-  // Writeback slots answer with WbAck alone
-  wire [NUM_ENT-1:0] comp_want = e_comp_pend[NUM_ENT-1:0];
-  wire unused_slot_comp = &{1'b0, e_comp_pend[NUM_ALL-1:NUM_ENT]};
-  wire [NUM_ENT-1:0] comp_first = comp_want & (~comp_want + 1'b1);
-  wire [`HYL_ENTRY_W-1:0] comp_entry = entry_of(comp_first);
-  wire wback_any = |wback_reg;
-  wire comp_any = |e_comp_pend[NUM_ENT-1:0];
-
-  // The choice is held until the fabric takes it, so the flit stays stable
-  reg drsp_held_reg;
-  reg drsp_held_wback_reg;
-  reg [`HYL_ENTRY_W-1:0] drsp_held_index_reg;
-  wire drsp_wback = drsp_held_reg ? drsp_held_wback_reg : wback_any;
-  wire [`HYL_ENTRY_W-1:0] drsp_index = drsp_held_reg ? drsp_held_index_reg :
-      (wback_any ? {2'b00, wback_core} : comp_entry);
-  assign m_drsp_valid = drsp_held_reg || wback_any || comp_any;
-
-  // Entry of a Comp, IoReady or IoDone
-  reg [NUM_ENT-1:0] drsp_hot;
-  reg [`HYL_AGENT_W-1:0] drsp_agent;
-  reg [`HYL_TXID_W-1:0] drsp_txid;
-  reg drsp_io;
-  reg drsp_io_ended;
-  always @(*) begin
-    drsp_agent    = {`HYL_AGENT_W{1'b0}};
-    drsp_txid     = {`HYL_TXID_W{1'b0}};
-    drsp_io       = 1'b0;
-    drsp_io_ended = 1'b0;
-    for (i = 0; i < NUM_ENT; i = i + 1) begin
-      drsp_hot[i] = drsp_held_reg ? (drsp_held_index_reg == i[`HYL_ENTRY_W-1:0]) : comp_first[i];
-      if (drsp_hot[i]) begin
-        drsp_agent    = drsp_agent | e_agent[i];
-        drsp_txid     = drsp_txid | e_txid[i];
-        drsp_io       = drsp_io | e_op[i][2];
-        drsp_io_ended = drsp_io_ended | e_io_ended[i];
-      end
-    end
-  end
-  // Comp answers an Upgrade, IoReady and IoDone an I/O write
-  wire [1:0] drsp_op = !drsp_io ? `HYL_DRSP_COMP :
-      drsp_io_ended ? `HYL_DRSP_IO_DONE : `HYL_DRSP_IO_READY;
-  wire drsp_send = m_drsp_valid && m_drsp_ready;
-  assign m_drsp_flit = drsp_wback ? {
-    {1'b0, drsp_index[`HYL_CORE_W-1:0]},
-    1'b0,
-    {`HYL_ENTRY_W{1'b0}},
-    MY_SLICE,
-    {`HYL_TXID_W{1'b0}},
-      `HYL_DRSP_WB_ACK
-      } : {drsp_agent, 1'b0, drsp_index, MY_SLICE, drsp_txid, drsp_op};
-
-  always @(*) begin
-    wback_next = wback_reg;
-    if (drsp_send && drsp_wback) begin
-      wback_next[drsp_index[`HYL_CORE_W-1:0]] = 1'b0;
-    end
-    if (slot_commit) begin
-      wback_next[commit_id[`HYL_CORE_W-1:0]] = 1'b1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst) begin
-      drsp_held_reg <= 1'b0;
-    end else begin
-      drsp_held_reg <= m_drsp_valid && !m_drsp_ready;
-    end
-    drsp_held_wback_reg <= drsp_wback;
-    drsp_held_index_reg <= drsp_index;
-  end
-
-  always @(posedge clk) begin
-    if (rst) begin
-      wback_reg <= {`HYL_NUM_CORES{1'b0}};
-    end else begin
-      wback_reg <= wback_next;
-    end
-  end
+  hyl_tracker_send #(
+      .SLICE_ID(SLICE_ID),
+      .SET_W   (SET_W),
+      .NUM_ENT (NUM_ENT)
+  ) u_send (
+      .clk              (clk),
+      .rst              (rst),
+      .ent_ddat_ready   (e_ddat_ready[NUM_ENT-1:0]),
+      .ent_comp_pend    (e_comp_pend[NUM_ENT-1:0]),
+      .ent_send_req     (e_send_req[NUM_ENT-1:0]),
+      .ent_cancel_req   (e_cancel_req[NUM_ENT-1:0]),
+      .ent_io           (ent_io),
+      .ent_io_ended     (e_io_ended[NUM_ENT-1:0]),
+      .ent_line         (all_line[`HYL_LINE_W*NUM_ENT-1:0]),
+      .ent_agent        (ent_agent),
+      .ent_txid         (ent_txid),
+      .ent_grant        (ent_grant),
+      .ent_wb_index     (ent_wb_index),
+      .arr_beat0        (arr_beat0),
+      .arr_entry        (arr_entry),
+      .write_in_3       (write_in_3),
+      .m_ddat_req       (m_ddat_req),
+      .m_ddat_go        (m_ddat_go),
+      .m_ddat_go_agent  (m_ddat_go_agent),
+      .m_ddat_valid     (m_ddat_valid),
+      .m_ddat_flit      (m_ddat_flit),
+      .out_rd_valid     (out_rd_valid),
+      .out_rd_ready     (out_rd_ready),
+      .out_rd_slot      (out_rd_slot),
+      .out_rd_beat      (out_rd_beat),
+      .out_rd_data_valid(out_rd_data_valid),
+      .out_rd_data      (out_rd_data),
+      .out_rd_err       (out_rd_err),
+      .go_take          (go_take),
+      .go_first         (go_first),
+      .slot_commit      (slot_commit),
+      .slot_commit_core (commit_id[`HYL_CORE_W-1:0]),
+      .m_drsp_valid     (m_drsp_valid),
+      .m_drsp_ready     (m_drsp_ready),
+      .m_drsp_flit      (m_drsp_flit),
+      .comp_sent        (comp_sent),
+      .victim_valid     (v_valid && e_wb_reserved[v_id]),
+      .victim_index     (e_wb_index[v_id]),
+      .victim_line      (v_line),
+      .w_wb_drop        (w_wb_drop),
+      .w_wb_index       (e_wb_index[w_id]),
+      .wb_send_valid    (wb_send_valid),
+      .wb_send_index    (wb_send_index),
+      .wb_send_line     (wb_send_line),
+      .wb_cancel_valid  (wb_cancel_valid),
+      .wb_cancel_index  (wb_cancel_index),
+      .wb_req_ack       (wb_req_ack),
+      .read_push        (read_push),
+      .read_entry       (w_id[`HYL_ENTRY_W-1:0]),
+      .read_room        (read_fifo_ready),
+      .rd_valid         (rd_valid),
+      .rd_ready         (rd_ready),
+      .rd_entry         (rd_entry),
+      .rd_line          (rd_line)
+  );
 
   // Commit report
   wire [`HYL_AGENT_W-1:0] commit_requester = e_agent[commit_id];
@@ -1040,11 +889,10 @@ module hyl_tracker #(
           .mem_done(rd_done_valid && !IS_WB && (rd_done_entry == ID[`HYL_ENTRY_W-1:0])),
           .mem_err(rd_done_err),
           .vread_done(vread_here),
-          .wb_req_ack(!IS_WB && ((send_first[g%NUM_ENT] && wb_send_valid) ||
-              (cancel_first[g%NUM_ENT] && cancel_ack))),
+          .wb_req_ack(!IS_WB && wb_req_ack[g%NUM_ENT]),
           .arr_beat0(!IS_WB && arr_beat0 && (arr_entry == ID[`HYL_ENTRY_W-1:0])),
           .ddat_take(!IS_WB && go_take && go_first[g%NUM_ENT]),
-          .comp_sent(!IS_WB && drsp_send && !drsp_wback && drsp_hot[g%NUM_ENT]),
+          .comp_sent(!IS_WB && comp_sent[g%NUM_ENT]),
           .commit_take(commit_valid && (commit_id == ID)),
           .commit_err(commit_read_err),
           .comp_ack(comp_ack_mine),
@@ -1099,9 +947,16 @@ module hyl_tracker #(
       assign req_set_next[g*SET_W+:SET_W] = alloc_here ? alloc_line[SET_W-1:0] :
           e_line[g][SET_W-1:0];
       assign req_set_member[g] = e_member[g] && (e_reason[g] == `HYL_WAIT_SET);
+      assign all_line[g*`HYL_LINE_W+:`HYL_LINE_W] = e_line[g];
+      assign all_reason[g*`HYL_WAIT_W+:`HYL_WAIT_W] = e_reason[g];
       if (g < NUM_ENT) begin : g_lock
         assign ent_holds[g] = e_holds[g];
         assign ent_way[g*`HYL_WAY_W+:`HYL_WAY_W] = e_way[g];
+        assign ent_agent[g*`HYL_AGENT_W+:`HYL_AGENT_W] = e_agent[g];
+        assign ent_txid[g*`HYL_TXID_W+:`HYL_TXID_W] = e_txid[g];
+        assign ent_grant[g*2+:2] = e_grant[g];
+        assign ent_wb_index[g*`HYL_WB_W+:`HYL_WB_W] = e_wb_index[g];
+        assign ent_io[g] = e_op[g][2];
       end
     end
   endgenerate

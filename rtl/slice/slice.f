@@ -9,5 +9,7 @@ rtl/slice/hyl_filter_pipe.v
 -f rtl/slice/filter.f
 rtl/slice/hyl_tag_pipe.v
 rtl/slice/hyl_tracker_entry.v
+rtl/slice/hyl_tracker_lists.v
+rtl/slice/hyl_tracker_send.v
 rtl/slice/hyl_tracker.v
 rtl/slice/hyl_slice.v

@@ -34,6 +34,8 @@ rtl/slice/hyl_tag_arb.v
 rtl/slice/hyl_maint_walker.v
 rtl/slice/hyl_tag_pipe.v
 rtl/slice/hyl_tracker_entry.v
+rtl/slice/hyl_tracker_lists.v
+rtl/slice/hyl_tracker_send.v
 rtl/slice/hyl_tracker.v
 rtl/slice/hyl_slice.v
 dv/checkers/hyl_tracker_chk.sv
