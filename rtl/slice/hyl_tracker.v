@@ -175,6 +175,19 @@ module hyl_tracker #(
   integer i;
   genvar g;
 
+  // Lowest requesting entry as a one-hot vector. Each bit looks at the
+  // requests below it through its own OR tree rather than an adder's carry.
+  function [NUM_ENT-1:0] lowest_of;
+    input [NUM_ENT-1:0] want;
+    integer k;
+    begin
+      lowest_of = {NUM_ENT{1'b0}};
+      for (k = 0; k < NUM_ENT; k = k + 1) begin
+        lowest_of[k] = want[k] && ((want & ~({NUM_ENT{1'b1}} << k)) == {NUM_ENT{1'b0}});
+      end
+    end
+  endfunction
+
   function [`HYL_ENTRY_W-1:0] entry_of;
     input [NUM_ENT-1:0] hot;
     integer k;
@@ -401,8 +414,7 @@ module hyl_tracker #(
   wire unused_slot_retire = &{
     1'b0, e_io_retire_want[NUM_ALL-1:NUM_ENT], e_retire_req[NUM_ALL-1:NUM_ENT]
   };
-  // Lowest index first
-  wire [NUM_ENT-1:0] late_retire_first = late_retire_want & (~late_retire_want + 1'b1);
+  wire [NUM_ENT-1:0] late_retire_first = lowest_of(late_retire_want);
   wire io_retire_any = |late_retire_want;
   wire io_retire = io_retire_any && !comp_ack_take && !slot_retire;
   wire [`HYL_ID_W-1:0] io_retire_id = {1'b0, entry_of(late_retire_first)};
@@ -422,7 +434,13 @@ module hyl_tracker #(
 
   // Retirements of this cycle, one bit per id
   reg [NUM_IDS-1:0] retire_hot;
-  wire [`HYL_NUM_CORES-1:0] free_late_first = free_late_reg & (~free_late_reg + 1'b1);
+  reg [`HYL_NUM_CORES-1:0] free_late_first;
+  always @(*) begin
+    for (i = 0; i < `HYL_NUM_CORES; i = i + 1) begin
+      free_late_first[i] = free_late_reg[i] &&
+          ((free_late_reg & ~({`HYL_NUM_CORES{1'b1}} << i)) == {`HYL_NUM_CORES{1'b0}});
+    end
+  end
   always @(*) begin
     retire_hot = {NUM_IDS{1'b0}};
     for (i = 0; i < NUM_ENT; i = i + 1) begin

@@ -80,6 +80,19 @@ module hyl_tracker_send #(
 
   integer i;
 
+  // Lowest requesting entry as a one-hot vector. Each bit looks at the
+  // requests below it through its own OR tree rather than an adder's carry.
+  function [NUM_ENT-1:0] lowest_of;
+    input [NUM_ENT-1:0] want;
+    integer k;
+    begin
+      lowest_of = {NUM_ENT{1'b0}};
+      for (k = 0; k < NUM_ENT; k = k + 1) begin
+        lowest_of[k] = want[k] && ((want & ~({NUM_ENT{1'b1}} << k)) == {NUM_ENT{1'b0}});
+      end
+    end
+  endfunction
+
   function [`HYL_ENTRY_W-1:0] entry_of;
     input [NUM_ENT-1:0] hot;
     integer k;
@@ -105,8 +118,8 @@ module hyl_tracker_send #(
   end
 
   // Writeback sends and cancels, one of each per cycle
-  wire [NUM_ENT-1:0] send_first = ent_send_req & (~ent_send_req + 1'b1);
-  wire [NUM_ENT-1:0] cancel_first = ent_cancel_req & (~ent_cancel_req + 1'b1);
+  wire [NUM_ENT-1:0] send_first = lowest_of(ent_send_req);
+  wire [NUM_ENT-1:0] cancel_first = lowest_of(ent_cancel_req);
   reg [`HYL_WB_W-1:0] send_index;
   reg [`HYL_WB_W-1:0] cancel_index;
   reg [`HYL_LINE_W-1:0] send_own_line;
@@ -188,7 +201,7 @@ module hyl_tracker_send #(
           (ent_agent[i*`HYL_AGENT_W+:`HYL_AGENT_W] == m_ddat_go_agent);
     end
   end
-  assign go_first = go_match & (~go_match + 1'b1);
+  assign go_first = lowest_of(go_match);
   wire [`HYL_ENTRY_W-1:0] go_entry = entry_of(go_first);
   assign go_take = m_ddat_go && (|go_match);
 
@@ -238,7 +251,7 @@ module hyl_tracker_send #(
       end
     end
   end
-  wire [NUM_ENT-1:0] comp_first = ent_comp_pend & (~ent_comp_pend + 1'b1);
+  wire [NUM_ENT-1:0] comp_first = lowest_of(ent_comp_pend);
   wire [`HYL_ENTRY_W-1:0] comp_entry = entry_of(comp_first);
   wire wback_any = |wback_reg;
   wire comp_any = |ent_comp_pend;
