@@ -1036,10 +1036,9 @@ Cycle  Where             What happens
 7      Data A            Bank address registered for beat 0 (the pass writes its tag in W)
 8      Data B            Bank driven for beat 0
 9      Data C            Beat 0 in the raw register, bank driven for beat 1
-10     Data D, match     Beat 0 corrected and written to the entry's slot, match requested and made,
-                         go registered
-11     Tracker           Go taken
-12     Tracker           Fixed delay, no work
+10     Data D, match     Beat 0 corrected and written to the entry's slot, match requested
+11     Fabric            Match made, go registered
+12     Tracker           Go taken
 13     Data buffer       Beat 0 read from the beat-0 half
 14     Slice output      Beat 0 on the slice's data output, crossbar steers it
 15     Core port         Beat 0 in the destination register, ``m_core_ddat_valid``
@@ -1052,9 +1051,13 @@ three choices. A new entry asks for its pass in the first cycle it holds the
 request, the data read leaves from decide rather than from the write stage,
 and the match is requested while beat 0 is being written into the buffer.
 Beat 1 follows one cycle later in its fixed write slot, so it is always in
-the buffer in time. Cycle 12 does no work. It keeps the distance from go to
-beat 0 at three cycles, which the crossbar relies on, and it is the first
-cycle to take back if a stage has to be added elsewhere on this path.
+the buffer in time. The match has a registered cycle of its own (cycle 11),
+and the tracker reads beat 0 from the buffer in the cycle after it takes the
+go, so beat 0 is at the slice output two cycles after the go, which the
+crossbar relies on. The distance from the request to the buffer read is
+three cycles as before, so the rule against data array writes
+(``write_in_3``) is unchanged. A request still up in the cycle of the go
+that empties its destination is dropped by the fabric.
 
 Timing
 ~~~~~~

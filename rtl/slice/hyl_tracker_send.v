@@ -176,10 +176,12 @@ module hyl_tracker_send #(
   assign rd_entry = read_head;
   assign rd_line  = ent_line[read_head*`HYL_LINE_W+:`HYL_LINE_W];
 
-  // Read data toward the fabric. A destination's go arrives one cycle after the
-  // request, and beat 0 leaves three cycles after the go. A request is held
-  // back when a data array write would take the buffer's read port in the
-  // cycle our beat 0 read needs it.
+  // Read data toward the fabric. The match is registered, so a destination's
+  // go arrives two cycles after the request. Beat 0 is read from the buffer in
+  // the cycle after the go and leaves in the next. A request is held back when
+  // a data array write would take the buffer's read port in the cycle our
+  // beat 0 read needs it. The fabric drops a request left up in the cycle of
+  // the go that empties it, so none is masked here.
   reg [`HYL_NUM_AGENTS-1:0] ddat_want;
   always @(*) begin
     ddat_want = {`HYL_NUM_AGENTS{1'b0}};
@@ -205,28 +207,27 @@ module hyl_tracker_send #(
   wire [`HYL_ENTRY_W-1:0] go_entry = entry_of(go_first);
   assign go_take = m_ddat_go && (|go_match);
 
-  reg [2:0] beat_valid_reg;
-  reg [`HYL_ENTRY_W-1:0] beat_entry_reg[0:3];
+  reg [1:0] beat_valid_reg;
+  reg [`HYL_ENTRY_W-1:0] beat_entry_reg[0:2];
   always @(posedge clk) begin
     if (rst) begin
-      beat_valid_reg <= 3'd0;
+      beat_valid_reg <= 2'd0;
     end else begin
-      beat_valid_reg <= {beat_valid_reg[1:0], go_take};
+      beat_valid_reg <= {beat_valid_reg[0], go_take};
     end
     beat_entry_reg[0] <= go_entry;
     beat_entry_reg[1] <= beat_entry_reg[0];
     beat_entry_reg[2] <= beat_entry_reg[1];
-    beat_entry_reg[3] <= beat_entry_reg[2];
   end
 
   // The buffer never refuses these reads; the bound checker asserts it
   wire unused_out_rd_ready = out_rd_ready;
-  assign out_rd_valid = beat_valid_reg[1] || beat_valid_reg[2];
-  assign out_rd_slot  = {1'b0, beat_valid_reg[1] ? beat_entry_reg[1] : beat_entry_reg[2]};
-  assign out_rd_beat  = !beat_valid_reg[1];
+  assign out_rd_valid = beat_valid_reg[0] || beat_valid_reg[1];
+  assign out_rd_slot  = {1'b0, beat_valid_reg[0] ? beat_entry_reg[0] : beat_entry_reg[1]};
+  assign out_rd_beat  = !beat_valid_reg[0];
 
-  wire [`HYL_ENTRY_W-1:0] flit_entry = beat_valid_reg[2] ? beat_entry_reg[2] : beat_entry_reg[3];
-  wire flit_beat = !beat_valid_reg[2];
+  wire [`HYL_ENTRY_W-1:0] flit_entry = beat_valid_reg[1] ? beat_entry_reg[1] : beat_entry_reg[2];
+  wire flit_beat = !beat_valid_reg[1];
   wire [1:0] flit_grant = out_rd_err ? `HYL_GRANT_NONE : ent_grant[flit_entry*2+:2];
   assign m_ddat_valid = out_rd_data_valid;
   assign m_ddat_flit = {

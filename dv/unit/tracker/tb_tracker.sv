@@ -285,15 +285,26 @@ module tb_tracker;
     m_drsp_ready <= $urandom_range(0, 3) != 0;
   end
 
-  // A go answers a request of the cycle before, and never two cycles running
+  // The match is registered: a go answers a request of two cycles before, and
+  // never two cycles running. A request seen in the cycle of a go to the same
+  // destination is dropped, because that go may have emptied it.
   int go_pointer = 0;
+  logic [`HYL_NUM_AGENTS-1:0] ddat_req_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ddat_req_reg <= '0;
+    end else begin
+      ddat_req_reg <= m_ddat_req & ~(m_ddat_go ? (`HYL_NUM_AGENTS'(1) << m_ddat_go_agent) : '0);
+    end
+  end
 
   always @(posedge clk) begin
     m_ddat_go <= 1'b0;
     if (!rst && !m_ddat_go) begin
       for (int k = 0; k < `HYL_NUM_AGENTS; k++) begin
         automatic int agent = (go_pointer + k) % `HYL_NUM_AGENTS;
-        if (m_ddat_req[agent] && ($urandom_range(0, 1) != 0)) begin
+        if (ddat_req_reg[agent] && ($urandom_range(0, 1) != 0)) begin
           m_ddat_go <= 1'b1;
           m_ddat_go_agent <= 4'(agent);
           go_pointer = agent + 1;
