@@ -92,10 +92,12 @@ module hyl_tracker #(
     output wire [`HYL_DUSE_W*40-1:0] req_duse,
     output wire [`HYL_PASS_W*40-1:0] req_kind,
     output wire [`HYL_LINE_W*40-1:0] req_line,
-    output wire [      SET_W*40-1:0] req_set_next,
     output wire [              39:0] req_set_member,
+    output wire [      SET_W*40-1:0] req_set_next,
     output wire [              31:0] ent_holds,
     output wire [ `HYL_WAY_W*32-1:0] ent_way,
+
+    input wire [SET_W-1:0] d_set,
 
     input  wire                    s1_valid,
     input  wire [   `HYL_ID_W-1:0] s1_id,
@@ -169,10 +171,35 @@ module hyl_tracker #(
   localparam NUM_ENT = `HYL_ENTRIES;
   localparam NUM_ALL = `HYL_ENTRIES + `HYL_NUM_CORES;
   localparam NUM_IDS = 1 << `HYL_ID_W;
-  localparam [`HYL_SLICE_W-1:0] MY_SLICE = SLICE_ID;
 
   integer i;
   genvar g;
+
+  // Lowest requesting entry as a one-hot vector. Each bit looks at the
+  // requests below it through its own OR tree rather than an adder's carry.
+  function [NUM_ENT-1:0] lowest_of;
+    input [NUM_ENT-1:0] want;
+    integer k;
+    begin
+      lowest_of = {NUM_ENT{1'b0}};
+      for (k = 0; k < NUM_ENT; k = k + 1) begin
+        lowest_of[k] = want[k] && ((want & ~({NUM_ENT{1'b1}} << k)) == {NUM_ENT{1'b0}});
+      end
+    end
+  endfunction
+
+  function [`HYL_ENTRY_W-1:0] entry_of;
+    input [NUM_ENT-1:0] hot;
+    integer k;
+    begin
+      entry_of = {`HYL_ENTRY_W{1'b0}};
+      for (k = 0; k < NUM_ENT; k = k + 1) begin
+        if (hot[k]) begin
+          entry_of = entry_of | k[`HYL_ENTRY_W-1:0];
+        end
+      end
+    end
+  endfunction
 
   // Per entry and slot state
   wire [NUM_IDS-1:0] e_valid;
@@ -281,8 +308,9 @@ module hyl_tracker #(
   // A waiting maintenance transaction holds a reservation: it takes the next
   // free entry ahead of the fabric, whose ready stays low in that cycle. The
   // walker keeps at most four entries, so the fabric is never shut out.
-  reg [`HYL_NUM_CORES-1:0] alloc_aged_reg;
-  wire alloc_aged = |(alloc_late_reg & alloc_aged_reg);
+  // Set while a report has been pending for two cycles
+  reg  alloc_aged_reg;
+  wire alloc_aged = alloc_aged_reg;
   wire alloc_open = init_done && free_any && !alloc_aged;
   assign s_req_ready   = alloc_open && !s_maint_valid;
   assign s_maint_ready = alloc_open;
@@ -313,10 +341,10 @@ module hyl_tracker #(
   always @(posedge clk) begin
     if (rst) begin
       alloc_late_reg <= {`HYL_NUM_CORES{1'b0}};
-      alloc_aged_reg <= {`HYL_NUM_CORES{1'b0}};
+      alloc_aged_reg <= 1'b0;
     end else begin
       alloc_late_reg <= alloc_late_next;
-      alloc_aged_reg <= alloc_late_reg & alloc_late_next;
+      alloc_aged_reg <= |(alloc_late_reg & alloc_late_next);
     end
   end
 
@@ -345,8 +373,8 @@ module hyl_tracker #(
   end
   wire free_late_any = |free_late_reg;
 
-  reg [`HYL_NUM_CORES-1:0] free_aged_reg;
-  wire free_aged = |(free_late_reg & free_aged_reg);
+  reg  free_aged_reg;
+  wire free_aged = free_aged_reg;
   wire ack_ok = !e_ack_block[srsp_id] && !free_aged && !io_aged_reg;
   assign s_srsp_ready = !srsp_comp_ack || ack_ok;
   wire srsp_accept = s_srsp_valid && s_srsp_ready;
@@ -371,10 +399,10 @@ module hyl_tracker #(
   always @(posedge clk) begin
     if (rst) begin
       free_late_reg <= {`HYL_NUM_CORES{1'b0}};
-      free_aged_reg <= {`HYL_NUM_CORES{1'b0}};
+      free_aged_reg <= 1'b0;
     end else begin
       free_late_reg <= free_late_next;
-      free_aged_reg <= free_late_reg & free_late_next;
+      free_aged_reg <= |(free_late_reg & free_late_next);
     end
   end
 
@@ -386,19 +414,11 @@ module hyl_tracker #(
   wire unused_slot_retire = &{
     1'b0, e_io_retire_want[NUM_ALL-1:NUM_ENT], e_retire_req[NUM_ALL-1:NUM_ENT]
   };
-  reg [`HYL_ENTRY_W-1:0] io_retire_entry;
-  always @(*) begin
-    io_retire_entry = {`HYL_ENTRY_W{1'b0}};
-    for (i = NUM_ENT - 1; i >= 0; i = i - 1) begin
-      if (late_retire_want[i]) begin
-        io_retire_entry = i[`HYL_ENTRY_W-1:0];
-      end
-    end
-  end
+  wire [NUM_ENT-1:0] late_retire_first = lowest_of(late_retire_want);
   wire io_retire_any = |late_retire_want;
   wire io_retire = io_retire_any && !comp_ack_take && !slot_retire;
-  wire [`HYL_ID_W-1:0] io_retire_id = {1'b0, io_retire_entry};
-  assign m_maint_retire = io_retire && maint_retire_req[io_retire_entry];
+  wire [`HYL_ID_W-1:0] io_retire_id = {1'b0, entry_of(late_retire_first)};
+  assign m_maint_retire = io_retire && |(late_retire_first & maint_retire_req);
 
   always @(posedge clk) begin
     if (rst) begin
@@ -411,9 +431,43 @@ module hyl_tracker #(
   assign retire_valid = comp_ack_take || slot_retire || io_retire;
   assign retire_entry = slot_retire ? slot_retire_id : io_retire ? io_retire_id :
       {1'b0, srsp_entry};
-  wire [`HYL_ID_W-1:0] rel_id = io_retire ? io_retire_id : srsp_id;
-  assign rel_valid = (comp_ack_take || io_retire) && e_holds[rel_id];
-  assign rel_set = e_line[rel_id][SET_W-1:0];
+
+  // Retirements of this cycle, one bit per id
+  reg [NUM_IDS-1:0] retire_hot;
+  reg [`HYL_NUM_CORES-1:0] free_late_first;
+  always @(*) begin
+    for (i = 0; i < `HYL_NUM_CORES; i = i + 1) begin
+      free_late_first[i] = free_late_reg[i] &&
+          ((free_late_reg & ~({`HYL_NUM_CORES{1'b1}} << i)) == {`HYL_NUM_CORES{1'b0}});
+    end
+  end
+  always @(*) begin
+    retire_hot = {NUM_IDS{1'b0}};
+    for (i = 0; i < NUM_ENT; i = i + 1) begin
+      retire_hot[i] = (comp_ack_take && (srsp_entry == i[`HYL_ENTRY_W-1:0])) ||
+          (io_retire && late_retire_first[i]);
+    end
+    for (i = 0; i < `HYL_NUM_CORES; i = i + 1) begin
+      retire_hot[NUM_ENT+i] = late_free ? free_late_first[i] :
+          (slot_release_now && (commit_id[`HYL_CORE_W-1:0] == i[`HYL_CORE_W-1:0]));
+    end
+  end
+
+  // Wake event of a retiring way holder
+  reg io_retire_holds;
+  reg [SET_W-1:0] io_retire_set;
+  always @(*) begin
+    io_retire_holds = 1'b0;
+    io_retire_set   = {SET_W{1'b0}};
+    for (i = 0; i < NUM_ENT; i = i + 1) begin
+      if (late_retire_first[i]) begin
+        io_retire_holds = io_retire_holds | e_holds[i];
+        io_retire_set   = io_retire_set | e_line[i][SET_W-1:0];
+      end
+    end
+  end
+  assign rel_valid = (comp_ack_take && e_holds[srsp_id]) || (io_retire && io_retire_holds);
+  assign rel_set   = io_retire ? io_retire_set : e_line[srsp_id][SET_W-1:0];
 
   // Upstream data: writebacks into the core's incoming slot, snoop data into
   // the entry's slot, or into its writeback buffer entry for a victim
@@ -436,43 +490,72 @@ module hyl_tracker #(
   // eviction at its first pass. When both join one line in the same cycle,
   // the eviction goes first.
   wire s1_first = s1_valid && !e_joined[s1_id];
-  reg [NUM_ALL-1:0] tail_match;
-  reg [`HYL_ID_W-1:0] tail_id;
-  always @(*) begin
-    tail_id = {`HYL_ID_W{1'b0}};
-    for (i = 0; i < NUM_ALL; i = i + 1) begin
-      tail_match[i] = e_tail[i] && (e_line[i] == s1_line) && (s1_id != i[`HYL_ID_W-1:0]);
-      if (tail_match[i]) begin
-        tail_id = i[`HYL_ID_W-1:0];
-      end
-    end
-  end
-  wire tail_found = |tail_match;
-  wire tail_retires = (comp_ack_take && (tail_id == {1'b0, srsp_entry})) ||
-      (slot_retire && (tail_id == slot_retire_id)) || (io_retire && (tail_id == io_retire_id));
+  wire [NUM_ALL-1:0] tail_match;
+  wire [`HYL_ID_W-1:0] tail_id;
+  wire tail_found;
+  wire tail_retires;
+  wire [NUM_ALL-1:0] arrival_match;
+  wire arrival_behind_s1;
+  wire [`HYL_ID_W-1:0] arrival_pred;
+  wire arrival_head;
+  wire arrival_untail;
   wire join_head = !tail_found || tail_retires;
   assign s1_head = !s1_first || join_head;
 
-  wire [`HYL_LINE_W-1:0] arrival_line = new_line;
-  reg [NUM_ALL-1:0] arrival_match;
-  reg [`HYL_ID_W-1:0] arrival_tail;
-  always @(*) begin
-    arrival_tail = {`HYL_ID_W{1'b0}};
-    for (i = 0; i < NUM_ALL; i = i + 1) begin
-      arrival_match[i] = e_tail[i] && (e_line[i] == arrival_line);
-      if (arrival_match[i]) begin
-        arrival_tail = i[`HYL_ID_W-1:0];
-      end
-    end
-  end
-  wire arrival_behind_s1 = s1_first && (s1_line == arrival_line);
-  wire [`HYL_ID_W-1:0] arrival_pred = arrival_behind_s1 ? s1_id : arrival_tail;
-  wire arrival_tail_retires = (comp_ack_take && (arrival_tail == {1'b0, srsp_entry})) ||
-      (slot_retire && (arrival_tail == slot_retire_id)) ||
-      (io_retire && (arrival_tail == io_retire_id));
-  wire arrival_head = !arrival_behind_s1 && (!(|arrival_match) || arrival_tail_retires);
-  wire arrival_untail = entry_alloc && !arrival_behind_s1 && (|arrival_match) &&
-      !arrival_tail_retires;
+  // Entry state for the list and sender units
+  wire [`HYL_LINE_W*NUM_ALL-1:0] all_line;
+  wire [`HYL_WAIT_W*NUM_ALL-1:0] all_reason;
+  wire [`HYL_AGENT_W*NUM_ENT-1:0] ent_agent;
+  wire [`HYL_TXID_W*NUM_ENT-1:0] ent_txid;
+  wire [2*NUM_ENT-1:0] ent_grant;
+  wire [`HYL_WB_W*NUM_ENT-1:0] ent_wb_index;
+  wire [NUM_ENT-1:0] ent_io;
+
+  // Queue sizes
+  wire [`HYL_POS_W-1:0] wb_count;
+  wire [`HYL_POS_W-1:0] snpq_count;
+  wire [`HYL_POS_W-1:0] set_count;
+  wire wb_join;
+  wire wb_leave;
+  wire snpq_join;
+  wire snpq_leave;
+
+  hyl_tracker_lists #(
+      .SET_W  (SET_W),
+      .NUM_ALL(NUM_ALL)
+  ) u_lists (
+      .clk              (clk),
+      .rst              (rst),
+      .ent_tail         (e_tail),
+      .ent_line         (all_line),
+      .ent_member       (e_member[NUM_ALL-1:0]),
+      .ent_reason       (all_reason),
+      .retire_hot       (retire_hot[NUM_ALL-1:0]),
+      .s1_first         (s1_first),
+      .s1_id            (s1_id),
+      .s1_line          (s1_line),
+      .tail_match       (tail_match),
+      .tail_id          (tail_id),
+      .tail_found       (tail_found),
+      .tail_retires     (tail_retires),
+      .fabric_line      (req_body[`HYL_REQ_LINE]),
+      .walker_line      (s_maint_line),
+      .maint_alloc      (maint_alloc),
+      .entry_alloc      (entry_alloc),
+      .arrival_match    (arrival_match),
+      .arrival_behind_s1(arrival_behind_s1),
+      .arrival_pred     (arrival_pred),
+      .arrival_head     (arrival_head),
+      .arrival_untail   (arrival_untail),
+      .d_set            (d_set),
+      .wb_join          (wb_join),
+      .wb_leave         (wb_leave),
+      .snpq_join        (snpq_join),
+      .snpq_leave       (snpq_leave),
+      .wb_count         (wb_count),
+      .snpq_count       (snpq_count),
+      .set_count        (set_count)
+  );
 
   // Pass information in S1
   assign s1_agent = e_agent[s1_id];
@@ -496,20 +579,8 @@ module hyl_tracker #(
   // Write-stage checks against the writeback buffer and the snoop queue
   wire [`HYL_WAIT_W-1:0] w_old_reason = e_reason[w_id];
   wire w_member = e_member[w_id];
-  reg wb_waiters;
-  reg snpq_waiters;
-  always @(*) begin
-    wb_waiters   = 1'b0;
-    snpq_waiters = 1'b0;
-    for (i = 0; i < NUM_ALL; i = i + 1) begin
-      if (e_member[i] && (e_reason[i] == `HYL_WAIT_WB)) begin
-        wb_waiters = 1'b1;
-      end
-      if (e_member[i] && (e_reason[i] == `HYL_WAIT_SNPQ)) begin
-        snpq_waiters = 1'b1;
-      end
-    end
-  end
+  wire wb_waiters = wb_count != {`HYL_POS_W{1'b0}};
+  wire snpq_waiters = snpq_count != {`HYL_POS_W{1'b0}};
   // Writeback buffer entries go to waiters strictly in age order. The head
   // waiter takes its entry while parked and passes again holding it, so the
   // queue drains as fast as entries come free. A pass that ends up not
@@ -530,61 +601,38 @@ module hyl_tracker #(
   wire pool_take = w_go && w_need_wb && !w_held;
   wire w_wb_drop = w_valid && w_held && !(w_go && w_need_wb);
   assign snpq_take = w_go && w_need_snpq;
-  assign w_parked  = w_valid && (w_final_act == `HYL_ACT_PARK);
+  assign w_parked = w_valid && (w_final_act == `HYL_ACT_PARK);
 
   // A filter victim's home pass writes the data array from the writeback
   // buffer entry. It is the only pass of a miss with comp_mode set that
   // writes the array.
   assign w_home_write = w_valid && !w_id[`HYL_ID_W-1] && e_comp_mode[w_id] && e_victim_phase[w_id];
-  assign w_home_slot  = `HYL_SLOT_WB_OUT + {3'b000, e_wb_index[w_id]};
+  assign w_home_slot = `HYL_SLOT_WB_OUT + {3'b000, e_wb_index[w_id]};
 
   // The parked head of the writeback buffer queue takes an entry, except in a
   // cycle in which a pass leaves a queue
   wire w_leave = w_valid && w_member &&
       ((w_final_act != `HYL_ACT_PARK) || (w_final_reason != w_old_reason));
-  reg [`HYL_ID_W-1:0] direct_id;
-  always @(*) begin
-    direct_id = {`HYL_ID_W{1'b0}};
-    for (i = NUM_ENT - 1; i >= 0; i = i - 1) begin
-      if (e_direct_want[i]) begin
-        direct_id = i[`HYL_ID_W-1:0];
-      end
-    end
-  end
   wire direct_take = (|e_direct_want[NUM_ENT-1:0]) && (pool_count_reg != 2'd0) && !pool_take &&
       !w_leave;
 
-  // Queue position of a new waiter, and the queue a pass leaves. Each queue
-  // the pass may join is counted before the hold decision, which then picks
-  // a count, to keep the hold off the adders. The pass's own entry needs no
-  // exclusion, since it is counted only when it stays in that queue and keeps
-  // its position. The entry that takes a writeback buffer entry directly is
-  // the head of the writeback queue and leaves it in this cycle.
-  reg [`HYL_POS_W-1:0] own_count;
-  reg [`HYL_POS_W-1:0] wb_count;
-  reg [`HYL_POS_W-1:0] wb_stay_count;
-  reg [`HYL_POS_W-1:0] snpq_count;
-  always @(*) begin
-    own_count     = {`HYL_POS_W{1'b0}};
-    wb_count      = {`HYL_POS_W{1'b0}};
-    wb_stay_count = {`HYL_POS_W{1'b0}};
-    snpq_count    = {`HYL_POS_W{1'b0}};
-    for (i = 0; i < NUM_ALL; i = i + 1) begin
-      if (e_member[i] && (e_reason[i] == w_reason) &&
-          ((w_reason != `HYL_WAIT_SET) || (e_line[i][SET_W-1:0] == w_set))) begin
-        own_count = own_count + 1'b1;
-      end
-      if (e_member[i] && (e_reason[i] == `HYL_WAIT_WB)) begin
-        wb_count = wb_count + 1'b1;
-        if (direct_id != i[`HYL_ID_W-1:0]) begin
-          wb_stay_count = wb_stay_count + 1'b1;
-        end
-      end
-      if (e_member[i] && (e_reason[i] == `HYL_WAIT_SNPQ)) begin
-        snpq_count = snpq_count + 1'b1;
-      end
-    end
-  end
+  // Queue sizes. The writeback buffer and snoop queue counts follow every
+  // join and leave. The count of set waiters is taken in decide for the
+  // decide stage's set, which is exact at the write stage because no other
+  // pass on that set can be in the pipeline meanwhile, and the wait states
+  // change only by passes. The pass's own entry needs no exclusion, since it
+  // is counted only when it stays in that queue and keeps its position.
+  wire w_joins = w_parked && (!w_member || (w_final_reason != w_old_reason));
+  assign wb_join = w_joins && (w_final_reason == `HYL_WAIT_WB);
+  assign wb_leave = (w_leave && (w_old_reason == `HYL_WAIT_WB)) || direct_take;
+  assign snpq_join = w_joins && (w_final_reason == `HYL_WAIT_SNPQ);
+  assign snpq_leave = w_leave && (w_old_reason == `HYL_WAIT_SNPQ);
+
+  // The entry that takes a writeback buffer entry directly is the head of
+  // the writeback queue and leaves it in this cycle
+  wire [`HYL_POS_W-1:0] wb_stay_count = wb_count - 1'b1;
+  wire [`HYL_POS_W-1:0] own_count = (w_reason == `HYL_WAIT_SET) ? set_count :
+      (w_reason == `HYL_WAIT_SNPQ) ? snpq_count : wb_count;
 
   wire join_wb = hold_wb || (!hold_snpq && (w_reason == `HYL_WAIT_WB));
   wire [`HYL_POS_W-1:0] join_pos = join_wb ? (direct_take ? wb_stay_count : wb_count) :
@@ -619,202 +667,87 @@ module hyl_tracker #(
     pool_index_reg[1] <= pool_index_next[1];
   end
 
-  // Victim lines by writeback buffer entry. A victim lies in the set of the
-  // entry that evicts it, so only the bits above the set index are kept and
-  // the set comes back from the entry's own line.
-  reg [`HYL_LINE_W-1:SET_W] victim_high_reg[0:`HYL_WB_ENTRIES-1];
-  wire unused_victim_set = &{1'b0, v_line[SET_W-1:0]};
-  always @(posedge clk) begin
-    if (v_valid && e_wb_reserved[v_id]) begin
-      victim_high_reg[e_wb_index[v_id]] <= v_line[`HYL_LINE_W-1:SET_W];
-    end
-  end
-
-  // Writeback sends and cancels, one of each per cycle
-  reg [`HYL_ID_W-1:0] send_id;
-  reg [`HYL_ID_W-1:0] cancel_id;
-  always @(*) begin
-    send_id   = {`HYL_ID_W{1'b0}};
-    cancel_id = {`HYL_ID_W{1'b0}};
-    for (i = NUM_ENT - 1; i >= 0; i = i - 1) begin
-      if (e_send_req[i]) begin
-        send_id = i[`HYL_ID_W-1:0];
-      end
-      if (e_cancel_req[i]) begin
-        cancel_id = i[`HYL_ID_W-1:0];
-      end
-    end
-  end
-  assign wb_send_valid = |e_send_req;
-  assign wb_send_index = e_wb_index[send_id];
-  // A maintenance entry's own line is the one it writes
-  assign wb_send_line    = (e_agent[send_id] == `HYL_MAINT_AGENT) ? e_line[send_id] :
-      {victim_high_reg[e_wb_index[send_id]], e_line[send_id][SET_W-1:0]};
-  assign wb_cancel_valid = w_wb_drop || (|e_cancel_req);
-  assign wb_cancel_index = w_wb_drop ? e_wb_index[w_id] : e_wb_index[cancel_id];
-  wire cancel_ack = wb_cancel_valid && !w_wb_drop;
-
-  // Memory reads in the order they were decided
+  // Senders toward the fabric and the memory handler
   wire read_push = w_go && w_mem_read;
-  wire read_head_valid;
-  wire [`HYL_ENTRY_W-1:0] read_head;
-  // The queue never overflows: an entry has at most one read queued
+  // The queue never overflows, since an entry has at most one read queued
   wire read_fifo_ready;
-  wire [5:0] read_fifo_count;
-  wire unused_read_fifo = &{1'b0, read_fifo_ready, read_fifo_count};
-
-  hyl_fifo #(
-      .DEPTH(NUM_ENT),
-      .WIDTH(`HYL_ENTRY_W)
-  ) u_read_queue (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(read_push),
-      .s_ready(read_fifo_ready),
-      .s_data (w_id[`HYL_ENTRY_W-1:0]),
-      .m_valid(read_head_valid),
-      .m_ready(rd_ready),
-      .m_data (read_head),
-      .count  (read_fifo_count)
-  );
-
-  assign rd_valid = read_head_valid;
-  assign rd_entry = read_head;
-  assign rd_line  = e_line[{1'b0, read_head}];
-
-  // Read data toward the fabric. A destination's go arrives one cycle after the
-  // request, and beat 0 leaves three cycles after the go. A request is held
-  // back when a data array write would take the buffer's read port in the
-  // cycle our beat 0 read needs it.
+  // Read by the bound checker only
+  wire unused_checker_only = &{1'b0, read_fifo_ready, e_io_ended[NUM_IDS-1:NUM_ENT]};
+  wire go_take;
+  wire [NUM_ENT-1:0] go_first;
+  wire [NUM_ENT-1:0] comp_sent;
+  wire [NUM_ENT-1:0] wb_req_ack;
   wire arr_beat0 = arr_wr_valid && !arr_wr_beat && !arr_wr_slot[`HYL_SLOT_W-1];
   wire [`HYL_ENTRY_W-1:0] arr_entry = arr_wr_slot[`HYL_ENTRY_W-1:0];
-  reg [`HYL_NUM_AGENTS-1:0] ddat_want;
-  always @(*) begin
-    ddat_want = {`HYL_NUM_AGENTS{1'b0}};
-    for (i = 0; i < NUM_ENT; i = i + 1) begin
-      if (e_ddat_ready[i]) begin
-        ddat_want[e_agent[i]] = 1'b1;
-      end
-    end
-    if (arr_beat0) begin
-      ddat_want[e_agent[{1'b0, arr_entry}]] = 1'b1;
-    end
-  end
-  assign m_ddat_req = write_in_3 ? {`HYL_NUM_AGENTS{1'b0}} : ddat_want;
-
-  reg [`HYL_ENTRY_W-1:0] go_entry;
-  reg go_found;
-  always @(*) begin
-    go_entry = {`HYL_ENTRY_W{1'b0}};
-    go_found = 1'b0;
-    for (i = NUM_ENT - 1; i >= 0; i = i - 1) begin
-      if (e_ddat_ready[i] && (e_agent[i] == m_ddat_go_agent)) begin
-        go_entry = i[`HYL_ENTRY_W-1:0];
-        go_found = 1'b1;
-      end
-    end
-  end
-  wire go_take = m_ddat_go && go_found;
-
-  reg [2:0] beat_valid_reg;
-  reg [`HYL_ENTRY_W-1:0] beat_entry_reg[0:3];
-  always @(posedge clk) begin
-    if (rst) begin
-      beat_valid_reg <= 3'd0;
-    end else begin
-      beat_valid_reg <= {beat_valid_reg[1:0], go_take};
-    end
-    beat_entry_reg[0] <= go_entry;
-    beat_entry_reg[1] <= beat_entry_reg[0];
-    beat_entry_reg[2] <= beat_entry_reg[1];
-    beat_entry_reg[3] <= beat_entry_reg[2];
-  end
-
-  // The buffer never refuses these reads; the bound checker asserts it
-  wire unused_out_rd_ready = out_rd_ready;
-  assign out_rd_valid = beat_valid_reg[1] || beat_valid_reg[2];
-  assign out_rd_slot  = {1'b0, beat_valid_reg[1] ? beat_entry_reg[1] : beat_entry_reg[2]};
-  assign out_rd_beat  = !beat_valid_reg[1];
-
-  wire [`HYL_ENTRY_W-1:0] flit_entry = beat_valid_reg[2] ? beat_entry_reg[2] : beat_entry_reg[3];
-  wire flit_beat = !beat_valid_reg[2];
-  wire [1:0] flit_grant = out_rd_err ? `HYL_GRANT_NONE : e_grant[{1'b0, flit_entry}];
-  assign m_ddat_valid = out_rd_data_valid;
-  assign m_ddat_flit = {
-    out_rd_data, flit_beat, out_rd_err, flit_grant, flit_entry, MY_SLICE, e_txid[{1'b0, flit_entry}]
+  // Writeback slots send nothing and answer with WbAck alone
+  wire unused_slot_send = &{
+    1'b0,
+    e_send_req[NUM_ALL-1:NUM_ENT],
+    e_cancel_req[NUM_ALL-1:NUM_ENT],
+    e_comp_pend[NUM_ALL-1:NUM_ENT],
+    e_ddat_ready[NUM_ALL-1:NUM_ENT]
   };
 
-  // Responses: WbAck after a slot's commit, Comp for a granted Upgrade
-  reg [`HYL_NUM_CORES-1:0] wback_reg;
-  reg [`HYL_NUM_CORES-1:0] wback_next;
-  reg [`HYL_CORE_W-1:0] wback_core;
-  reg [`HYL_ENTRY_W-1:0] comp_entry;
-  always @(*) begin
-    wback_core = {`HYL_CORE_W{1'b0}};
-    comp_entry = {`HYL_ENTRY_W{1'b0}};
-    for (i = `HYL_NUM_CORES - 1; i >= 0; i = i - 1) begin
-      if (wback_reg[i]) begin
-        wback_core = i[`HYL_CORE_W-1:0];
-      end
-    end
-    for (i = NUM_ENT - 1; i >= 0; i = i - 1) begin
-      if (e_comp_pend[i]) begin
-        comp_entry = i[`HYL_ENTRY_W-1:0];
-      end
-    end
-  end
-  wire wback_any = |wback_reg;
-  wire comp_any = |e_comp_pend[NUM_ENT-1:0];
-
-  // The choice is held until the fabric takes it, so the flit stays stable
-  reg drsp_held_reg;
-  reg drsp_held_wback_reg;
-  reg [`HYL_ENTRY_W-1:0] drsp_held_index_reg;
-  wire drsp_wback = drsp_held_reg ? drsp_held_wback_reg : wback_any;
-  wire [`HYL_ENTRY_W-1:0] drsp_index = drsp_held_reg ? drsp_held_index_reg :
-      (wback_any ? {2'b00, wback_core} : comp_entry);
-  wire [`HYL_ID_W-1:0] drsp_id = {1'b0, drsp_index};
-  assign m_drsp_valid = drsp_held_reg || wback_any || comp_any;
-  // Comp answers an Upgrade, IoReady and IoDone an I/O write
-  wire [1:0] drsp_op = !e_op[drsp_id][2] ? `HYL_DRSP_COMP :
-      e_io_ended[drsp_id] ? `HYL_DRSP_IO_DONE : `HYL_DRSP_IO_READY;
-  wire drsp_send = m_drsp_valid && m_drsp_ready;
-  assign m_drsp_flit = drsp_wback ? {
-    {1'b0, drsp_index[`HYL_CORE_W-1:0]},
-    1'b0,
-    {`HYL_ENTRY_W{1'b0}},
-    MY_SLICE,
-    {`HYL_TXID_W{1'b0}},
-      `HYL_DRSP_WB_ACK
-      } : {e_agent[drsp_id], 1'b0, drsp_index, MY_SLICE, e_txid[drsp_id], drsp_op};
-
-  always @(*) begin
-    wback_next = wback_reg;
-    if (drsp_send && drsp_wback) begin
-      wback_next[drsp_index[`HYL_CORE_W-1:0]] = 1'b0;
-    end
-    if (slot_commit) begin
-      wback_next[commit_id[`HYL_CORE_W-1:0]] = 1'b1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst) begin
-      drsp_held_reg <= 1'b0;
-    end else begin
-      drsp_held_reg <= m_drsp_valid && !m_drsp_ready;
-    end
-    drsp_held_wback_reg <= drsp_wback;
-    drsp_held_index_reg <= drsp_index;
-  end
-
-  always @(posedge clk) begin
-    if (rst) begin
-      wback_reg <= {`HYL_NUM_CORES{1'b0}};
-    end else begin
-      wback_reg <= wback_next;
-    end
-  end
+  hyl_tracker_send #(
+      .SLICE_ID(SLICE_ID),
+      .SET_W   (SET_W),
+      .NUM_ENT (NUM_ENT)
+  ) u_send (
+      .clk              (clk),
+      .rst              (rst),
+      .ent_ddat_ready   (e_ddat_ready[NUM_ENT-1:0]),
+      .ent_comp_pend    (e_comp_pend[NUM_ENT-1:0]),
+      .ent_send_req     (e_send_req[NUM_ENT-1:0]),
+      .ent_cancel_req   (e_cancel_req[NUM_ENT-1:0]),
+      .ent_io           (ent_io),
+      .ent_io_ended     (e_io_ended[NUM_ENT-1:0]),
+      .ent_line         (all_line[`HYL_LINE_W*NUM_ENT-1:0]),
+      .ent_agent        (ent_agent),
+      .ent_txid         (ent_txid),
+      .ent_grant        (ent_grant),
+      .ent_wb_index     (ent_wb_index),
+      .arr_beat0        (arr_beat0),
+      .arr_entry        (arr_entry),
+      .write_in_3       (write_in_3),
+      .m_ddat_req       (m_ddat_req),
+      .m_ddat_go        (m_ddat_go),
+      .m_ddat_go_agent  (m_ddat_go_agent),
+      .m_ddat_valid     (m_ddat_valid),
+      .m_ddat_flit      (m_ddat_flit),
+      .out_rd_valid     (out_rd_valid),
+      .out_rd_ready     (out_rd_ready),
+      .out_rd_slot      (out_rd_slot),
+      .out_rd_beat      (out_rd_beat),
+      .out_rd_data_valid(out_rd_data_valid),
+      .out_rd_data      (out_rd_data),
+      .out_rd_err       (out_rd_err),
+      .go_take          (go_take),
+      .go_first         (go_first),
+      .slot_commit      (slot_commit),
+      .slot_commit_core (commit_id[`HYL_CORE_W-1:0]),
+      .m_drsp_valid     (m_drsp_valid),
+      .m_drsp_ready     (m_drsp_ready),
+      .m_drsp_flit      (m_drsp_flit),
+      .comp_sent        (comp_sent),
+      .victim_valid     (v_valid && e_wb_reserved[v_id]),
+      .victim_index     (e_wb_index[v_id]),
+      .victim_line      (v_line),
+      .w_wb_drop        (w_wb_drop),
+      .w_wb_index       (e_wb_index[w_id]),
+      .wb_send_valid    (wb_send_valid),
+      .wb_send_index    (wb_send_index),
+      .wb_send_line     (wb_send_line),
+      .wb_cancel_valid  (wb_cancel_valid),
+      .wb_cancel_index  (wb_cancel_index),
+      .wb_req_ack       (wb_req_ack),
+      .read_push        (read_push),
+      .read_entry       (w_id[`HYL_ENTRY_W-1:0]),
+      .read_room        (read_fifo_ready),
+      .rd_valid         (rd_valid),
+      .rd_ready         (rd_ready),
+      .rd_entry         (rd_entry),
+      .rd_line          (rd_line)
+  );
 
   // Commit report
   wire [`HYL_AGENT_W-1:0] commit_requester = e_agent[commit_id];
@@ -833,7 +766,6 @@ module hyl_tracker #(
       commit_presence_in;
 
   // Entries and slots
-  wire [`HYL_ID_W-1:0] ret0_id = {1'b0, srsp_entry};
   wire [`HYL_ID_W-1:0] join_pred = tail_id;
   wire [NUM_ALL-1:0] slot_hold = {alloc_late_reg, {NUM_ENT{1'b0}}};
   wire [NUM_ALL-1:0] entry_want;
@@ -912,8 +844,9 @@ module hyl_tracker #(
           e_wb_reserved[g] && (e_wb_index[g] == da_done_slot[`HYL_WB_W-1:0]) && e_victim_phase[g];
 
       hyl_tracker_entry #(
-          .IS_WB(IS_WB),
-          .SET_W(SET_W)
+          .IS_WB  (IS_WB),
+          .SET_W  (SET_W),
+          .NUM_IDS(NUM_IDS)
       ) u_entry (
           .clk(clk),
           .rst(rst),
@@ -932,13 +865,10 @@ module hyl_tracker #(
           .join_valid(s1_first && (s1_id == ID)),
           .join_head(join_head),
           .join_pred(join_pred),
-          .untail((s1_first && tail_found && !tail_retires && (tail_id == ID)) ||
-              (arrival_untail && (arrival_tail == ID)) ||
+          .untail((s1_first && tail_found && !tail_retires && tail_match[g]) ||
+              (arrival_untail && arrival_match[g]) ||
               (entry_alloc && arrival_behind_s1 && (s1_id == ID))),
-          .ret0_valid(comp_ack_take),
-          .ret0_id(ret0_id),
-          .ret1_valid(slot_retire || io_retire),
-          .ret1_id(slot_retire ? slot_retire_id : io_retire_id),
+          .retire_hot(retire_hot),
           .w_take(w_valid && (w_id == ID)),
           .w_act(w_final_act),
           .w_reason(w_final_reason),
@@ -966,7 +896,7 @@ module hyl_tracker #(
           .rel_valid(rel_valid),
           .rel_set(rel_set),
           .mask_update(mask_update),
-          .wb_direct_take(direct_take && (direct_id == ID)),
+          .wb_direct_take(!IS_WB && direct_take && e_direct_want[g]),
           .snpq_avail(snpq_avail),
           .srsp_take(snp_resp_take && mine_srsp),
           .srsp_data(srsp_body[`HYL_SRSP_DATA]),
@@ -977,17 +907,17 @@ module hyl_tracker #(
           .mem_done(rd_done_valid && !IS_WB && (rd_done_entry == ID[`HYL_ENTRY_W-1:0])),
           .mem_err(rd_done_err),
           .vread_done(vread_here),
-          .wb_req_ack(((send_id == ID) && wb_send_valid) || ((cancel_id == ID) && cancel_ack)),
+          .wb_req_ack(!IS_WB && wb_req_ack[g%NUM_ENT]),
           .arr_beat0(!IS_WB && arr_beat0 && (arr_entry == ID[`HYL_ENTRY_W-1:0])),
-          .ddat_take(!IS_WB && go_take && (go_entry == ID[`HYL_ENTRY_W-1:0])),
-          .comp_sent(!IS_WB && drsp_send && !drsp_wback && (drsp_index == ID[`HYL_ENTRY_W-1:0])),
+          .ddat_take(!IS_WB && go_take && go_first[g%NUM_ENT]),
+          .comp_sent(!IS_WB && comp_sent[g%NUM_ENT]),
           .commit_take(commit_valid && (commit_id == ID)),
           .commit_err(commit_read_err),
           .comp_ack(comp_ack_mine),
-          .slot_done(IS_WB && slot_retire && (slot_retire_id == ID)),
+          .slot_done(IS_WB && retire_hot[g]),
           .io_end_take(!IS_WB && io_end_take && (io_end_entry == ID[`HYL_ENTRY_W-1:0])),
           .io_cancel(io_end_cancel),
-          .io_retire(!IS_WB && io_retire && (io_retire_id == ID)),
+          .io_retire(!IS_WB && io_retire && late_retire_first[g%NUM_ENT]),
           .valid(e_valid[g]),
           .line(e_line[g]),
           .agent(e_agent[g]),
@@ -1032,11 +962,19 @@ module hyl_tracker #(
       assign req_want[g] = entry_want[g] && !slot_hold[g];
       assign req_class[g*2+:2] = senior[g] ? 2'd3 : entry_class[g*2+:2];
       assign req_line[g*`HYL_LINE_W+:`HYL_LINE_W] = e_line[g];
-      assign req_set_next[g*SET_W+:SET_W] = alloc_here ? alloc_line[SET_W-1:0] : e_line[g][SET_W-1:0];
+      assign req_set_next[g*SET_W+:SET_W] = alloc_here ? alloc_line[SET_W-1:0] :
+          e_line[g][SET_W-1:0];
       assign req_set_member[g] = e_member[g] && (e_reason[g] == `HYL_WAIT_SET);
+      assign all_line[g*`HYL_LINE_W+:`HYL_LINE_W] = e_line[g];
+      assign all_reason[g*`HYL_WAIT_W+:`HYL_WAIT_W] = e_reason[g];
       if (g < NUM_ENT) begin : g_lock
         assign ent_holds[g] = e_holds[g];
         assign ent_way[g*`HYL_WAY_W+:`HYL_WAY_W] = e_way[g];
+        assign ent_agent[g*`HYL_AGENT_W+:`HYL_AGENT_W] = e_agent[g];
+        assign ent_txid[g*`HYL_TXID_W+:`HYL_TXID_W] = e_txid[g];
+        assign ent_grant[g*2+:2] = e_grant[g];
+        assign ent_wb_index[g*`HYL_WB_W+:`HYL_WB_W] = e_wb_index[g];
+        assign ent_io[g] = e_op[g][2];
       end
     end
   endgenerate

@@ -37,6 +37,8 @@ rtl/slice/hyl_tag_lookup.v
 rtl/slice/hyl_tag_write.v
 rtl/slice/hyl_tag_pipe.v
 rtl/slice/hyl_tracker_entry.v
+rtl/slice/hyl_tracker_lists.v
+rtl/slice/hyl_tracker_send.v
 rtl/slice/hyl_tracker.v
 rtl/slice/hyl_slice_pipe.v
 rtl/slice/hyl_slice.v
