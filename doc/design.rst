@@ -140,6 +140,36 @@ collects the wake events for the set of each stage, and a pass that parks
 with a retryable reason goes back to ``READY`` when an event for its set
 fired during its flight.
 
+The write stage does not look up its own entry's wait state by its id,
+because that lookup sits in front of the hold decision, which in turn reaches
+every waiter's position. The entry is read one cycle earlier, in decide, by
+the decide stage's id, and the write stage gets these registered bits:
+
+=====================  ========================================================
+Register               Contents
+=====================  ========================================================
+``w_member_reg``       The entry waits in a queue
+``w_old_reason_reg``   Its reason (2 bits)
+``w_held_reg``         It holds a writeback buffer entry outside a victim phase
+``w_snpq_head_reg``    It is the head of the snoop queue
+``w_snpq_second_reg``  It is second in the snoop queue
+``snpq_leave_reg``     A snoop queue waiter left in the decide cycle
+=====================  ========================================================
+
+While its pass is in flight, an entry's own wait state does not change. A
+direct take of a buffer entry needs a parked or held entry, a wake only moves
+a parked or held entry, the entry cannot retire because its CompAck is held
+back while the pass is in flight, and the other passes write only their own
+entries. The exception is the queue position. When another waiter of the same
+queue leaves in the decide cycle, every waiter behind it moves up by one. The
+write stage uses only the snoop queue head bit, so we correct just that one.
+A pass that was second in the snoop queue in decide is treated as its head
+when a snoop queue waiter left in that cycle. For example, if waiters P and Q
+sit at positions 0 and 1 and P's pass leaves the queue at the write stage
+while Q's pass is in decide, Q reaches the write stage as head and may take
+the room in the snoop queue. The bound checker asserts that every registered
+bit equals the live entry state whenever a pass is at the write stage.
+
 The tracker also owns the following.
 
 - The memory read queue, a 32-deep FIFO of entry indices in the order the

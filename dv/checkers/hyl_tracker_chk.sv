@@ -67,7 +67,14 @@ module hyl_tracker_chk #(
     input logic [              `HYL_POS_W-1:0] set_count_reg,
     input logic                                w_parked,
     input logic [             `HYL_WAIT_W-1:0] w_final_reason,
-    input logic [                   SET_W-1:0] w_set
+    input logic [                   SET_W-1:0] w_set,
+    input logic                                w_valid,
+    input logic                                w_member,
+    input logic [             `HYL_WAIT_W-1:0] w_old_reason,
+    input logic                                w_held,
+    input logic                                w_snpq_head,
+    input logic                                w_snpq_moved,
+    input logic [                 NUM_IDS-1:0] e_queue_head
 );
 
   // Line lists
@@ -204,6 +211,30 @@ module hyl_tracker_chk #(
       (e_send_req[NUM_ENT-1:0] & e_comp_mode[NUM_ENT-1:0] & e_victim_phase[NUM_ENT-1:0]) == '0)
   else $error("hyl_tracker: a victim's writeback buffer entry sent before its home pass");
 
+  // Wait state registered in decide equals the entry's own at the write stage
+  a_w_member_live :
+  assert property (@(posedge clk) disable iff (rst) w_valid |-> w_member == e_member[w_id])
+  else $error("hyl_tracker: queue membership of entry %0d changed after decide", w_id);
+
+  a_w_reason_live :
+  assert property (@(posedge clk) disable iff (rst)
+      w_valid && w_member |-> w_old_reason == e_reason[w_id])
+  else $error("hyl_tracker: wait reason of entry %0d changed after decide", w_id);
+
+  a_w_held_live :
+  assert property (@(posedge clk) disable iff (rst)
+      w_valid |-> w_held == (e_wb_reserved[w_id] && !e_victim_phase[w_id]))
+  else $error("hyl_tracker: held writeback buffer entry of entry %0d changed after decide", w_id);
+
+  a_w_snpq_head_live :
+  assert property (@(posedge clk) disable iff (rst)
+      w_valid |-> w_snpq_head == (e_member[w_id] && (e_reason[w_id] == `HYL_WAIT_SNPQ) &&
+      e_queue_head[w_id]))
+  else $error("hyl_tracker: snoop queue head bit of entry %0d wrong at the write stage", w_id);
+
+  c_snpq_head_moved :
+  cover property (@(posedge clk) disable iff (rst) w_valid && w_snpq_moved);
+
   // A slot taken beside a request asks for no pass before its report
 
   a_no_pass_before_report :
@@ -331,5 +362,12 @@ bind hyl_tracker hyl_tracker_chk #(
     .set_count_reg  (set_count),
     .w_parked       (w_parked),
     .w_final_reason (w_final_reason),
-    .w_set          (w_set)
+    .w_set          (w_set),
+    .w_valid        (w_valid),
+    .w_member       (w_member),
+    .w_old_reason   (w_old_reason),
+    .w_held         (w_held),
+    .w_snpq_head    (w_snpq_head),
+    .w_snpq_moved   (w_snpq_second_reg && snpq_leave_reg),
+    .e_queue_head   (e_queue_head)
 );

@@ -111,6 +111,7 @@ module hyl_slice #(
   wire [`HYL_LINE_W*PASS_SOURCES-1:0] req_line;
   wire [SET_W*PASS_SOURCES-1:0] req_set_next;
   wire [SET_W-1:0] d_set;
+  wire [`HYL_ID_W-1:0] d_id;
   wire [PASS_SOURCES-1:0] req_set_member;
   wire [`HYL_ENTRIES-1:0] ent_holds;
   wire [`HYL_WAY_W*`HYL_ENTRIES-1:0] ent_way;
@@ -344,6 +345,7 @@ module hyl_slice #(
       .req_line          (req_line),
       .req_set_next      (req_set_next),
       .d_set             (d_set),
+      .d_id              (d_id),
       .req_set_member    (req_set_member),
       .ent_holds         (ent_holds),
       .ent_way           (ent_way),
@@ -426,6 +428,7 @@ module hyl_slice #(
       .req_line        (req_line),
       .req_set_next    (req_set_next),
       .d_set           (d_set),
+      .d_id            (d_id),
       .req_set_member  (req_set_member),
       .ent_holds       (ent_holds),
       .ent_way         (ent_way),

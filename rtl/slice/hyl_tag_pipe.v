@@ -73,6 +73,7 @@ module hyl_tag_pipe #(
     output wire [   `HYL_PASS_W-1:0] d_kind,
     output wire [               2:0] d_op,
     output wire [         SET_W-1:0] d_set,
+    output wire [     `HYL_ID_W-1:0] d_id,
     output wire [  `HYL_AGENT_W-1:0] d_agent,
     output wire                      d_head,
     output wire                      d_hit,
@@ -295,7 +296,6 @@ module hyl_tag_pipe #(
   wire d_valid;
   wire d_scan;
   wire d_take;
-  wire [`HYL_ID_W-1:0] d_id;
   wire [`HYL_LINE_W-1:0] d_line;
   wire [`HYL_LINE_W-1:0] d_scan_line;
   wire d_evt;

@@ -97,7 +97,8 @@ module hyl_tracker #(
     output wire [              31:0] ent_holds,
     output wire [ `HYL_WAY_W*32-1:0] ent_way,
 
-    input wire [SET_W-1:0] d_set,
+    input wire [    SET_W-1:0] d_set,
+    input wire [`HYL_ID_W-1:0] d_id,
 
     input  wire                    s1_valid,
     input  wire [   `HYL_ID_W-1:0] s1_id,
@@ -214,6 +215,7 @@ module hyl_tracker #(
   wire [NUM_IDS-1:0] e_member;
   wire [`HYL_WAIT_W-1:0] e_reason[0:NUM_IDS-1];
   wire [NUM_IDS-1:0] e_queue_head;
+  wire [NUM_IDS-1:0] e_queue_second;
   wire [NUM_IDS-1:0] e_victim_phase;
   wire [NUM_ALL-1:0] e_ddat_ready;
   wire [NUM_ALL-1:0] e_comp_pend;
@@ -576,17 +578,49 @@ module hyl_tracker #(
   reg [`HYL_WB_W-1:0] pool_index_reg[0:1];
   reg [`HYL_WB_W-1:0] pool_index_next[0:1];
 
+  // Wait state of the pass, looked up in decide. The write stage's id reaches
+  // every entry's queue position through the hold decision, so we read the
+  // pass's own entry a cycle early by the decide stage's id. An entry does
+  // not change its wait state while its pass is in flight, except that its
+  // snoop queue position can move up by one when another waiter leaves in
+  // the decide cycle, and the head bit is corrected for that.
+  reg [`HYL_WAIT_W-1:0] w_old_reason_reg;
+  reg w_member_reg;
+  reg w_held_reg;
+  reg w_snpq_head_reg;
+  reg w_snpq_second_reg;
+  reg snpq_leave_reg;
+  wire d_snpq_member = e_member[d_id] && (e_reason[d_id] == `HYL_WAIT_SNPQ);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      w_old_reason_reg  <= `HYL_WAIT_SET;
+      w_member_reg      <= 1'b0;
+      w_held_reg        <= 1'b0;
+      w_snpq_head_reg   <= 1'b0;
+      w_snpq_second_reg <= 1'b0;
+      snpq_leave_reg    <= 1'b0;
+    end else begin
+      w_old_reason_reg  <= e_reason[d_id];
+      w_member_reg      <= e_member[d_id];
+      w_held_reg        <= e_wb_reserved[d_id] && !e_victim_phase[d_id];
+      w_snpq_head_reg   <= d_snpq_member && e_queue_head[d_id];
+      w_snpq_second_reg <= d_snpq_member && e_queue_second[d_id];
+      snpq_leave_reg    <= snpq_leave;
+    end
+  end
+
   // Write-stage checks against the writeback buffer and the snoop queue
-  wire [`HYL_WAIT_W-1:0] w_old_reason = e_reason[w_id];
-  wire w_member = e_member[w_id];
+  wire [`HYL_WAIT_W-1:0] w_old_reason = w_old_reason_reg;
+  wire w_member = w_member_reg;
   wire wb_waiters = wb_count != {`HYL_POS_W{1'b0}};
   wire snpq_waiters = snpq_count != {`HYL_POS_W{1'b0}};
   // Writeback buffer entries go to waiters strictly in age order. The head
   // waiter takes its entry while parked and passes again holding it, so the
   // queue drains as fast as entries come free. A pass that ends up not
   // needing the entry it holds gives it back at once.
-  wire w_held = e_wb_reserved[w_id] && !e_victim_phase[w_id];
-  wire w_snpq_head = w_member && (w_old_reason == `HYL_WAIT_SNPQ) && e_queue_head[w_id];
+  wire w_held = w_held_reg;
+  wire w_snpq_head = w_snpq_head_reg || (w_snpq_second_reg && snpq_leave_reg);
   wire wb_ok = w_held || ((pool_count_reg != 2'd0) && !wb_waiters);
   wire snpq_ok = snpq_avail && (!snpq_waiters || w_snpq_head);
   wire hold_wb = w_need_wb && !wb_ok;
@@ -808,6 +842,7 @@ module hyl_tracker #(
       assign e_fill_err[g] = 1'b0;
       assign e_member[g] = 1'b0;
       assign e_queue_head[g] = 1'b0;
+      assign e_queue_second[g] = 1'b0;
       assign e_wb_reserved[g] = 1'b0;
       assign e_victim_phase[g] = 1'b0;
       assign e_holds[g] = 1'b0;
@@ -939,6 +974,7 @@ module hyl_tracker #(
           .member(e_member[g]),
           .reason(e_reason[g]),
           .queue_head(e_queue_head[g]),
+          .queue_second(e_queue_second[g]),
           .victim_phase(e_victim_phase[g]),
           .ddat_ready(e_ddat_ready[g]),
           .comp_pend(e_comp_pend[g]),

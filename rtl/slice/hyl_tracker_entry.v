@@ -116,6 +116,7 @@ module hyl_tracker_entry #(
     output wire                    member,
     output wire [ `HYL_WAIT_W-1:0] reason,
     output wire                    queue_head,
+    output wire                    queue_second,
     output wire                    victim_phase,
     output wire                    ddat_ready,
     output wire                    comp_pend,
@@ -758,6 +759,7 @@ module hyl_tracker_entry #(
   assign member = member_reg;
   assign reason = reason_reg;
   assign queue_head = member_reg && (pos_reg == {`HYL_POS_W{1'b0}});
+  assign queue_second = member_reg && (pos_reg == {{(`HYL_POS_W - 1) {1'b0}}, 1'b1});
   assign victim_phase = (state_reg == ST_ACTIVE) && (phase_reg == PH_MISS);
   assign ddat_ready = ddat_ready_reg;
   // Comp leaves only after its commit, which trails the write stage
