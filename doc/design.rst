@@ -51,7 +51,7 @@ replacement SRAMs sit one level down in ``hyl_slice_pipe`` (instance
 carry the tag pipeline's own port names, and a new signal between the tracker
 and the tag pipeline is passed through it under the same name. Hierarchical
 paths into these units therefore start with ``u_slice.u_pipe``, for example
-``u_slice.u_pipe.u_tag_pipe.d_cand_reg``.
+``u_slice.u_pipe.u_tag_pipe.u_arb``.
 
 A transaction is a short series of passes through the tag pipeline. Between
 passes it sits in its tracker entry and waits for events (snoop responses,

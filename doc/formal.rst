@@ -53,7 +53,7 @@ hyl_fifo            DEPTH 1, 2, 3, 4 and 8, WIDTH 4
 hyl_rr_arb          N 4, 9 and 16
 hyl_fabric_ingress  DEPTH 2 and 4, WIDTH 4
 hyl_fabric          every upstream class at a queue depth of 2
-hyl_fabric_match    CREDIT_W 6, LATENCY 3, destinations of 4 data credits (8 for
+hyl_fabric_match    CREDIT_W 6, LATENCY 2, destinations of 4 data credits (8 for
                     progress)
 hyl_mem_handler     8 writeback entries, 24 pending writes, 28 reads (4 in the
                     cover task)
@@ -158,8 +158,13 @@ and have no meaning in simulation.
      - ``a_requested``, ``a_known_dest``
      - ``hyl_fabric_chk.a_go_requested``, ``a_go_agent_valid``
    * - hyl_fabric_match
+     - No pair is granted from a request that the go of the same slice and
+       destination has just emptied
+     - ``a_not_stale``
+     - ``hyl_fabric_chk.a_no_stale_go``, ``a_no_stale_grant``
+   * - hyl_fabric_match
      - A slice that keeps asking for a destination gets its go within
-       2 x 9 + 1 cycles of its first request, while the destination has two
+       2 x 9 + 2 cycles of its first request, while the destination has two
        data credits whenever it is free
      - ``a_matched_in_time``
      - ``hyl_fabric_fv_chk.a_matched_in_time``, and
@@ -304,12 +309,12 @@ hyl_fabric_ingress  depth4        credits, no drop, order        abc pdr        
 hyl_fabric_ingress  depth4_cover  full queue drained in order    smtbmc yices     cover, depth 16   pass     1.5 s    yes
 hyl_fabric          req           order, credits, no blocking    smtbmc bitwuzla  unbounded, k = 1  pass     155.5 s
 hyl_fabric          ursp          order, credits, no blocking    smtbmc bitwuzla  unbounded, k = 1  pass     169.1 s
-hyl_fabric          srsp          order, credits, no blocking    smtbmc bitwuzla  unbounded, k = 1  pass     54.3 s   yes
+hyl_fabric          srsp          order, credits, no blocking    smtbmc bitwuzla  unbounded, k = 1  pass     107.2 s  yes
 hyl_fabric          udat          order, credits, no blocking    smtbmc bitwuzla  unbounded, k = 1  pass     150.1 s
 hyl_fabric          req_cover     tracked flit behind another    smtbmc bitwuzla  cover, depth 12   pass     38.4 s
-hyl_fabric_match    safety        credits, one slice, beats      smtbmc bitwuzla  unbounded, k = 1  pass     67.4 s
-hyl_fabric_match    progress      go within 19 cycles            smtbmc bitwuzla  unbounded, k = 3  pass     15.1 s   yes
-hyl_fabric_match    reach         back-to-back lines, long wait  smtbmc yices     cover, depth 20   pass     25.1 s
+hyl_fabric_match    safety        credits, one slice, beats      smtbmc bitwuzla  unbounded, k = 1  pass     174.2 s
+hyl_fabric_match    progress      go within 20 cycles            smtbmc bitwuzla  unbounded, k = 3  pass     31.3 s   yes
+hyl_fabric_match    reach         back-to-back lines, long wait  smtbmc yices     cover, depth 20   pass     83.0 s
 hyl_mem_handler     safety        ordering, limits, fence        smtbmc bitwuzla  unbounded, k = 1  pass     33.1 s   yes
 hyl_mem_handler     reach         write behind write, 4 reads,   smtbmc yices     cover, depth 24   pass     7.4 s    yes
                                   fence waited
@@ -329,8 +334,8 @@ Read-data progress
 ------------------
 
 The specification lets a ready line wait at most 2 x NA = 18 cycles for the
-match to take it, so its go comes at most 19 cycles after the first cycle of
-its request. The progress task proves that bound for one slice and one
+match to grant it. The grant is registered and accepted in the next cycle, so
+the go comes at most 20 cycles after the first cycle of the request. The progress task proves that bound for one slice and one
 destination, both picked freely by the solver and held for the whole run,
 so it covers all 72 pairs. Every slice keeps each request until it is
 matched, as the tracker does. Credits for every destination may come back

@@ -158,10 +158,10 @@ take one line every two cycles.
 
 Read data waits for the core port a bounded time. Inside the block, a slice
 asks for the destination agent once a line for it is complete. If the slice
-keeps asking, the line is taken within 2 x NA cycles of the first cycle of
-the request, where NA is the number of agents (nine: eight cores and the I/O
-bridge), so within 18 cycles, and beat 0 reaches the core port five cycles
-after the line is taken. The bound holds while the block holds at least two
+keeps asking, the line is granted within 2 x NA cycles of the first cycle
+of the request, where NA is the number of agents (nine: eight cores and the
+I/O bridge), so within 18 cycles, and beat 0 reaches the core port five
+cycles after the grant. The bound holds while the block holds at least two
 data credits of the destination in every cycle of the wait, except the cycle
 right after another line was taken for it. To meet that condition at full
 rate, an agent must offer at least eight data credits and return each one in
