@@ -382,8 +382,8 @@ run accepts for a survivor.
 ``formal/equiv/prove.py`` applies a row to a copy of the RTL exactly as the
 mutant runner does, finding the line by its old text, and proves that copy
 equal to a second copy of the unchanged RTL taken at the same time. The
-method comes from the file in ``formal/equiv/`` named after the row's module
-(``hyl_tracker_entry.sby``, ``hyl_tag_pipe.ys`` and so on). A row whose old
+method comes from the file in ``formal/equiv/`` named after the row's RTL file
+(``hyl_tracker_entry.sby``, ``hyl_tag_fields.ys`` and so on). A row whose old
 text is not found exactly once, or that leaves its file as it was, fails,
 and so does a proof that is not decided within 600 s. Each row is a task
 named after it. ``make -C formal`` and ``make -C formal equiv`` run all
