@@ -1436,7 +1436,7 @@ Flop budget
 -----------
 
 The tables give the flops of each unit as measured by ``make synth`` on the
-release RTL, in both builds. Synthesis keeps each slice whole, and the
+current RTL, in both builds. Synthesis keeps each slice whole, and the
 report assigns every flop to a unit by its instance path (the patterns are
 in ``syn/units.tsv``), so the units add up to the design's total. All eight
 slices have the same counts. The specification's limit is 8,000 flops a
@@ -1445,7 +1445,7 @@ slice.
 ====================  =========  =============  ===========================================
 Slice unit            Inclusive  Non-inclusive  Large groups and why they are flops
 ====================  =========  =============  ===========================================
-Tracker               4,728      4,728          Line addresses of the 40 entries and slots.
+Tracker               4,733      4,733          Line addresses of the 40 entries and slots.
                                                 A new request compares its line with the
                                                 tail of every list in S1, so all 40 are
                                                 read in the same cycle. Wait-queue links,
@@ -1461,8 +1461,9 @@ Data array            767        767            Raw read beat with its check bit
                                                 corrected beat, the registers on either
                                                 side of the SECDED decoder, and the write
                                                 register.
-Tag pipeline          705        651            Line and tag word of each stage from S1 to
-                                                W and the pass arbiter's round-robin masks.
+Tag pipeline          745        691            Line and tag word of each stage from S1 to
+                                                W, the pass arbiter's round-robin masks and
+                                                its 40 blocked bits.
                                                 The non-inclusive tag word is 12 bits
                                                 narrower.
 Snoop filter          none       398            Filter way and state of each entry and the
@@ -1473,7 +1474,7 @@ Maintenance walker    76         76             Cursor, which the walk by addres
 Data buffer           69         69             Poison and memory-fill flags of the slots,
                                                 and the read ports' valid and beat flags.
 Replacement           15         15             DRRIP selector and bimodal counter.
-Slice total           7,503      7,847          Limit 8,000
+Slice total           7,548      7,892          Limit 8,000
 ====================  =========  =============  ===========================================
 
 Outside the slices the counts are the same in both builds.

@@ -387,3 +387,44 @@ listed in the models document.
      - ``make regress`` runs three random tests on 50 seeds of 100,000
        cycles in both builds.
      - ``make regress`` (all 300 runs pass on the release RTL)
+   * - 40
+     - The full design missed 2.5 ns by 311 and 266 ps after fan-out repair.
+       The tracker put a 40-way line compare, an encoder and a second
+       compare in front of entry state and queue positions, the pass
+       arbiter four same-set compares and a nine-cell grant ID chain in front
+       of the S1 registers, and the read-data match crossed into the fabric
+       and back in one cycle.
+     - timing
+     - One-hot retirement and list checks, the two arrival compares side by
+       side, queue sizes in counters, the set count and the write stage's
+       wait state looked up in decide, per-requester blocked bits registered
+       a cycle ahead, the grant fields as OR trees, the walker's scan grant
+       registered, and the match's grant registered with the slice's idle
+       stage removed, so the hit path stays at 15 cycles. The clock is
+       still missed (-427.1 and -322.4 ps after repair), now in the 40-way
+       arbitration and the tracker's retirement pick, and is listed in the
+       known issues.
+     - ``make synth``; bound assertions on the counters, the set count, the
+       decide-stage lookups and the blocked bits; ``t_set_storm``,
+       ``t_same_set_arrivals``, ``t_queue_exhaust``, ``t_ddat_hotspot``,
+       ``t_ddat_fanout``, ``t_ddat_mixed``, ``t_ddat_latency``,
+       ``tb_fabric``; ``make -C formal hyl_fabric_match@safety``,
+       ``@progress`` and ``@reach``
+   * - 41
+     - With one core fed by every slice, a slice sends its lines for that
+       core lowest tracker entry first, and one line waited 1,245 cycles
+       while 63 younger lines of the same slice went ahead.
+     - starvation within the retirement bound
+     - None. The specification now says that the order of a slice's lines
+       for one destination is free and that only the retirement bound limits
+       the wait.
+     - ``t_ddat_hotspot`` measures the worst wait
+   * - 42
+     - Writing the waiting rules into the specification showed three cases
+       in which a younger entry takes a resource ahead of an older waiter: a
+       non-inclusive WriteBack fill, the oldest set waiter that leaves to
+       wait for a writeback buffer entry, and the victim writer's buffer
+       entry.
+     - ordering, bound reasoning
+     - None yet. Listed in the known issues.
+     - none

@@ -208,63 +208,61 @@ path. It also counts the flops of each unit (design description, "Flop
 budget") and fails if a slice reaches 8,000. A missing report, section or
 line that it cannot read fails the target.
 
-Measured by ``make synth`` on the release RTL, two runs at a time beside
-other jobs:
+Measured by ``make synth`` on the current RTL, two runs at a time:
 
 =================================  ===============  ===============
 Figure                             Inclusive        Non-inclusive
 =================================  ===============  ===============
-Worst slack                        -463.3 ps        -618.0 ps
-Total negative slack               -343,432 ps      -590,310 ps
-Failing endpoints                  2,725            3,655
-Worst slack after fan-out repair   -310.7 ps        -265.7 ps
-Total negative slack after repair  -121,816 ps      -142,539 ps
-Synthesis' estimate of the layout  +74.2 ps         +42.3 ps
-Flops per slice                    7,503            7,847
-Flops in the design                82,419           85,171
-Run time, first and repair run     354 s, 281 s     433 s, 329 s
+Worst slack                        -1,005.9 ps      -995.3 ps
+Total negative slack               -705,372 ps      -417,041 ps
+Failing endpoints                  3,436            2,891
+Worst slack after fan-out repair   -427.1 ps        -322.4 ps
+Total negative slack after repair  -133,018 ps      -103,043 ps
+Synthesis' estimate of the layout  +41.9 ps         +12.8 ps
+Flops per slice                    7,548            7,892
+Flops in the design                82,811           85,563
+Run time, first and repair run     501 s, 495 s     614 s, 581 s
 =================================  ===============  ===============
 
-The clock is not met in either build, and every late path is bound by logic
-depth. The tracker's entry state and queue positions are updated from the
-write stage's entry number, or from another entry's state, through the line
-compare and the wake logic in 38 to 43 cells. The tag pipeline's second SRAM
-stage line feeds the pass arbiter in the same cycle through 37 to 38 cells.
-Buffering shortens both but leaves them late. The following table gives the
-worst endpoint of each unit with a failing endpoint in the first run.
+The clock is not met in either build. In the first run the worst paths are
+bound by load: one bit of the memory port's read ID register drives the
+tracker's entry decode and the buffer's poison flags in four slices through
+an unbuffered net. After repair the worst paths are bound by logic depth.
+The following table gives the worst endpoint of each unit with a failing
+endpoint in either run, as slack before and after repair.
 
-==================  ===========  ===============  =====================================
-Unit                Inclusive    Non-inclusive    Worst path (start to end)
-==================  ===========  ===============  =====================================
-Tracker             -463.3 ps    -618.0 ps        ``u_tag_pipe.w_id_reg`` to
-                                                  ``u_entry.pos_reg`` (inclusive), one
-                                                  entry's ``state_reg`` to another's
-                                                  (non-inclusive)
-Tag pipeline        -299.7 ps    -396.6 ps        ``s2_line_reg`` to ``s1_id_reg``
-Maintenance walker  +80.2 ps     -98.9 ps         ``u_tag_pipe.s2_line_reg`` to
-                                                  ``cursor_set_reg``
-Fabric              -50.5 ps     -74.6 ps         a tracker entry's ``commit_pend_reg``
-                                                  to ``u_drsp_down.credit_reg``
-                                                  (inclusive), the data array's
-                                                  ``rd_d_slot_reg`` to the read-data
-                                                  match's ``go_agent_reg``
-                                                  (non-inclusive)
-==================  ===========  ===============  =====================================
+==================  =====================  =====================  ==================================
+Unit                Inclusive              Non-inclusive          Worst path
+==================  =====================  =====================  ==================================
+Tag pipeline        -581.5, -427.1 ps      -589.4, -322.4 ps      ``u_front.s1_line_reg`` through
+                                                                  the arbiter to ``last_read_reg``
+Tracker             -980.0, -302.7 ps      -946.2, -300.8 ps      an entry's ``agent_reg`` through
+                                                                  the retirement pick to another
+                                                                  entry's ``state_reg``
+Replacement         +460.5, +776.3 ps      -241.7, -277.0 ps      ``u_lookup.d_rrpv_reg`` to the
+                                                                  DRRIP selector
+Memory handler      -239.6, -54.5 ps       -219.7, -47.3 ps       tracker state to the fence marks
+Maintenance walker  -297.8, +68.2 ps       -198.4, -42.5 ps       ``request_line_reg`` to
+                                                                  ``request_valid_reg``
+Data buffer         -1,005.9, +275.2 ps    -995.3, +264.4 ps      the memory port's read ID to
+                                                                  the poison flags (first run)
+Snoop filter        none                   -84.2, +9.5 ps         to ``s1_writer_read_reg`` of the
+                                                                  filter pipeline
+Fabric              -3.5, +254.0 ps        +27.2, +334.8 ps
+==================  =====================  =====================  ==================================
 
-The data array, whose write data once drove the check macros of all four
-banks from one cell, the memory handler, the replacement selector, the
-coherence engine, the snoop filter, the data buffer, the memory ports, the
-I/O bridge and the register block have no failing endpoint. Synthesis' own
-estimate of the layout, which counts the buffers left to layout and the clock
-tree, puts the worst path at +74.2 ps (inclusive) and +42.3 ps
-(non-inclusive).
+The coherence engine, the data array, the memory ports, the I/O bridge and
+the register block have no failing endpoint. Synthesis' own estimate of the
+layout, which counts the buffers left to layout and the clock tree, puts the
+worst path at +41.9 ps (inclusive) and +12.8 ps (non-inclusive).
 
 What was not run
 ----------------
 
-* ``make gate-test`` and ``make pnr`` were not run on the release RTL. Their
-  figures in the README come from the RTL before the last fixes (the held
-  completion pass, the I/O read limit and the non-inclusive home pass).
+* ``make gate-test`` and ``make pnr`` were not run on the current RTL. Their
+  figures in the README come from the RTL before the release's last fixes
+  (the held completion pass, the I/O read limit and the non-inclusive home
+  pass), and so before the timing restructure.
 * The snoop filter's columns are flops at ``SET_W = 5``, so no layout run
   places the filter's macros of the full size.
 * Only slice 0 is laid out. The other slices differ in ``SLICE_ID`` alone.

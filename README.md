@@ -43,12 +43,15 @@ filter of 1,024 sets of 12 ways per slice, so that the LLC may drop lines
 the cores still hold. The ports and parameters are the same in both and are
 listed below. Every figure in the results table names the make target that
 measured it, and each was measured on this RTL unless its row says
-otherwise. What does not work, what misses its target and what was not run
-on this RTL is listed under Known issues: the clock at 2.5 ns is missed in
-synthesis by 311 ps (inclusive) and 266 ps (non-inclusive) after fan-out
-repair, the layout and netlist tests were last run on the RTL before
-this release's final fixes, and the coverage run did not finish on this
-RTL.
+otherwise. Since the release figures were taken, the slice's tracker and
+pass arbiter, the fabric's read-data match and the maintenance walker have
+been restructured for timing, and the tracker, tag pipeline and slice files
+split. `make test`, `make synth`, `make formal` and `make model` were run on
+this RTL; `make regress`, `make coverage`, `make pnr` and `make gate-test`
+were not, and their rows say so. What does not work, what misses its target
+and what was not run on this RTL is listed under Known issues. The clock at
+2.5 ns is missed in synthesis by 427 ps (inclusive) and 322 ps
+(non-inclusive) after fan-out repair.
 
 ## Features
 
@@ -156,24 +159,27 @@ runs each step.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Unloaded read hit, request to first data beat | 18 cycles | 15 cycles, both builds | `make test` (t_hit_latency) |
-| Uniform random read hits, eight cores, share of port bandwidth | 80% | 93.6%, both builds | `make test` (t_uniform_hits) |
-| Uniform hits while a whole-cache clean runs | 80% | 93.0% inclusive, 93.2% non-inclusive | `make test` (t_maint_uniform_hits) |
-| Streaming misses, clean victims, share of both memory ports | 85% | 95.8%, both builds | `make test` (t_stream_clean) |
-| Streaming misses, dirty victims | 85% | 91.2% inclusive, 87.5% non-inclusive | `make test` (t_stream_dirty) |
-| Uniform hits with every clean eviction noisy | 80% | 83.0%, both builds | `make test` (t_compack_class) |
+| Uniform random read hits, eight cores, share of port bandwidth | 80% | 92.2%, both builds | `make test` (t_uniform_hits) |
+| Uniform hits while a whole-cache clean runs | 80% | 91.8% inclusive, 92.3% non-inclusive | `make test` (t_maint_uniform_hits) |
+| Streaming misses, clean victims, share of both memory ports | 85% | 95.7%, both builds | `make test` (t_stream_clean) |
+| Streaming misses, dirty victims | 85% | 91.2% inclusive, 86.1% non-inclusive | `make test` (t_stream_dirty) |
+| Uniform hits with every clean eviction noisy | 80% | 84.1%, both builds | `make test` (t_compack_class) |
+| One slice sending hits to all eight cores, lines per cycle | none set (the test fails below 0.45) | 0.499, both builds | `make test` (t_ddat_fanout) |
+| Hits at about half of the ports' bandwidth, first-beat latency | none set | mean 17.0 cycles, worst 43 inclusive and 38 non-inclusive | `make test` (t_ddat_latency) |
+| One core fed by every slice, worst first-beat wait of a line | none set | 1,008 cycles inclusive, 952 non-inclusive (see known issues) | `make test` (t_ddat_hotspot) |
 | I/O reads, stream of full-line bursts, bytes per cycle | none set | 8.00 (25.0% of the port), both builds | `make test` (t_io_bandwidth) |
 | I/O writes, stream of full-line bursts, bytes per cycle | none set | 13.07 (40.8% of the port), both builds | `make test` (t_io_bandwidth) |
-| Whole-cache flush under saturating core and I/O traffic, cycles | the specification's walk bound (17.2 M inclusive, 30.7 M non-inclusive in the test) | 64,893 inclusive, 114,593 non-inclusive | `make test` (t_maint_flush_saturated) |
-| One-line range flush, cycles | none set | 108 inclusive, 73 non-inclusive | `make test` (t_maint_range_addr) |
-| Random regression, three tests, 50 seeds of 100,000 cycles in each build | every run passes | 300 of 300 pass, in two parts (see known issues) | `make regress` |
-| Proofs | every task decides and passes | 37 of 37 pass | `make formal` |
+| Whole-cache flush under saturating core and I/O traffic, cycles | the specification's walk bound (17.1 M inclusive, 31.2 M non-inclusive in the test) | 63,563 inclusive, 111,443 non-inclusive | `make test` (t_maint_flush_saturated) |
+| One-line range flush, cycles | none set | 73, both builds | `make test` (t_maint_range_addr) |
+| Random regression, three tests, 50 seeds of 100,000 cycles in each build | every run passes | not run on this RTL (300 of 300 passed on the release RTL, see known issues) | `make regress` |
+| Proofs | every task decides and passes | 37 of 37 pass (the mutant proof of M035 in a second run, after its script was brought to the split tag pipeline) | `make formal` |
 | Protocol, credit and pipeline models | every run passes | 10 of 10 runs pass | `make model` |
 | Line and branch coverage of each RTL file | 90% | not measured on this RTL (see known issues) | `make coverage` |
 | Metadata per LLC line, inclusive | 56 bits | 45 bits | by construction (doc/design.rst) |
 | Metadata per filter entry, non-inclusive | 44 bits | 42 bits | by construction (doc/design.rst) |
-| Flops per slice | under 8,000 | 7,503 inclusive, 7,847 non-inclusive | `make synth` |
-| Full design at 2.5 ns, slow corner, before buffering | no negative slack | worst slack -463.3 ps inclusive, -618.0 ps non-inclusive (missed) | `make synth` |
-| Full design at 2.5 ns, slow corner, after fan-out repair | no negative slack | worst slack -310.7 ps inclusive, -265.7 ps non-inclusive (missed) | `make synth` |
+| Flops per slice | under 8,000 | 7,548 inclusive, 7,892 non-inclusive | `make synth` |
+| Full design at 2.5 ns, slow corner, before buffering | no negative slack | worst slack -1,005.9 ps inclusive, -995.3 ps non-inclusive (missed) | `make synth` |
+| Full design at 2.5 ns, slow corner, after fan-out repair | no negative slack | worst slack -427.1 ps inclusive, -322.4 ps non-inclusive (missed) | `make synth` |
 | One slice at `SET_W = 5`, 2.5 ns, WC and BC corners | no negative slack | inclusive: setup +135.1 ps WC, hold +0.7 ps BC worst; non-inclusive: setup +66.7 ps WC, hold +7.7 ps BC worst; both routed with no DRC violation, proved equal to the RTL and leaving reset with every control output known (not rerun on this RTL, see known issues) | `make pnr PNR_BUILD=inc`, `make pnr PNR_BUILD=noninc` (doc/layout.rst) |
 | Top-level tests on a synthesized netlist of the top at `SET_W = 5` | pass | t_smoke, t_hit_latency (15 cycles) and one t_random_shared seed pass in both builds (not rerun on this RTL) | `make gate-test` (doc/layout.rst) |
 
@@ -188,24 +194,31 @@ reason.
   held exclusive by a core, and the fill way is dirty, because both lines
   would need the entry's one writeback buffer entry. In the dirty stream test
   this is about 7% of filter victims.
-- Timing at 2.5 ns is not met. On this RTL `make synth` gives a worst slack
-  of -463.3 ps inclusive and -618.0 ps non-inclusive before buffering
-  (-310.7 and -265.7 ps after fan-out repair). The worst path by unit,
-  inclusive and non-inclusive before buffering, is: the tracker, from the
-  write stage's entry number or one entry's state into another entry's
-  queue position or state through the line compare and wake logic (-463.3,
-  -618.0 ps, logic depth 38 and 43); the tag pipeline, from the second SRAM
-  stage's line into the pass arbiter (-299.7, -396.6 ps); the maintenance
-  walker's cursor from the same line (-98.9 ps non-inclusive); and the
-  read-data match (-50.5, -74.6 ps), which the plan keeps as its one stated
-  timing exception. The coherence engine, replacement selector and memory
-  handler now meet timing before buffering. Registering the match's grant
-  needs the tracker to hold its request a cycle longer and costs a hit-path
-  cycle, and was not done. The tracker's paths were worked on in three
-  earlier rounds and are listed with the figures above. The non-inclusive
-  tracker path is 209 ps worse than in the previous measurement
-  (-408.7 ps), taken before the held completion pass and the home pass
-  were added. Which of the two lengthened it was not isolated.
+- Timing at 2.5 ns is not met, and this RTL is further from it than the
+  release RTL after fan-out repair (-310.7 and -265.7 ps then). `make synth`
+  gives a worst slack of -427.1 ps inclusive and -322.4 ps non-inclusive
+  after fan-out repair, and -1,005.9 and -995.3 ps before buffering. After
+  repair, the worst path by unit (inclusive, non-inclusive) is: the pass
+  arbiter, from the S1 line through the same-set check of the pass in S1,
+  the eligibility, the class split and the 40-way round-robin into the
+  granted pass's registers (-427.1, -322.4 ps, 37 cells); the tracker, from
+  an entry's agent through the pick of the I/O or maintenance retirement and
+  the retirement vector into the other entries' state (-302.7, -300.8 ps);
+  the replacement selector from the decide stage's RRPV row (-277.0 ps
+  non-inclusive); the memory handler's fence marks (-54.5, -47.3 ps); and
+  the walker's request valid (-42.5 ps non-inclusive). Before buffering the
+  worst paths are the memory port's read ID register, one flop driving the
+  tracker's entry decode and the buffer's poison flags in four slices. Two
+  rounds of restructuring were made in this RTL: one-hot retirement and
+  list checks, queue sizes in counters, the set count and the write stage's
+  wait state looked up in decide, same-set blocked bits registered a cycle
+  ahead, the grant fields as OR trees, the walker's scan grant registered,
+  and the read-data match's grant registered (the fabric now meets timing
+  with +254.0 and +334.8 ps). Copies of the S1 set for the arbiter's
+  compares were tried and made it worse. The next steps would be to split
+  pass arbitration into a pre-select and a grant cycle, to register the
+  retirement pick, and to register the read response at the slice input,
+  as the plan's timing section describes.
 - At 32 sets the snoop filter is built from flops, so `make pnr` places no
   filter macro of the full size. The layout passes at 2.5 ns while the full
   design does not, because the slice's ports are timed against fixed
@@ -225,20 +238,23 @@ reason.
   `make -C formal equiv`. No row is waived on reasoning alone.
 - `make formal` as a whole is not in CI. `make formal-quick` in CI runs the
   28 tasks that decide in seconds, three mutant proofs among them.
-- `make coverage` was not completed on this RTL: its run was stopped after
-  38 minutes of building, for time. On the previous release's RTL with this
+- `make coverage` was not run on this RTL, and on the release RTL its run
+  was stopped after 38 minutes of building, for time. On the previous
+  release's RTL with this
   release's cover points every RTL file reached 90% of its lines and of its
   branches (99.5% and 99.6% in all) and 45 of the 46 cover points were hit,
   all but the snoop-queue park, which t_cover_noninc was then written to
   reach (doc/coverage.rst). That run lacks the register block's unit test,
   which failed in Verilator then and passes now.
 - `make pnr` and `make gate-test` were not rerun on this RTL. Their figures
-  come from the RTL before this release's last fixes (the held completion
-  pass, the I/O read limit and the non-inclusive home pass).
-- `make regress` ran in two parts on this RTL: the make target was stopped
-  for time after 185 of its 300 runs, and the other 115 (t_random_shared
-  non-inclusive seeds 1036 to 1050 and every t_random_io seed) were run by
-  the same test runner from the same list lines. All 300 passed.
+  come from the RTL before the release's last fixes (the held completion
+  pass, the I/O read limit and the non-inclusive home pass), and so before
+  the timing restructure.
+- `make regress` was not run on this RTL, for time (its 300 runs take
+  about ten CPU hours). On the release RTL it ran in two parts: the make
+  target was stopped for time after 185 of its 300 runs, and the other 115
+  were run by the same test runner from the same list lines. All 300
+  passed.
 - Models: the message model runs the I/O bridge and maintenance only with
   two cores, each in a run of its own, and checks one clean or flush
   transaction on the line rather than the walk. The credit model has two
@@ -258,8 +274,27 @@ reason.
   and commit passes sometimes reserve a data bank they do not use.
 - The whole-cache flush and threshold tests run one to five minutes each,
   because a walk by sets makes 16,384 or 28,672 visits a slice.
-- `hyl_tag_pipe.v`, `hyl_tracker.v` and `hyl_slice.v` are each about 1,000
-  lines and are not split.
+- After the split, `hyl_tracker.v` (about 1,000 lines), `hyl_tag_pipe.v`
+  (850), `hyl_slice.v` (720) and `hyl_slice_pipe.v` (630) are still over
+  600 lines, mostly port lists, wire declarations and instance connections.
+  The tracker's logic is about 500 lines.
+- Within one slice, complete lines for the same destination are sent lowest
+  tracker entry first, so with one core fed by every slice a line can wait
+  about a thousand cycles behind younger lines of lower entries
+  (t_ddat_hotspot). The specification leaves that order free and bounds the
+  wait only by the retirement bound.
+- Waiters are not always served in age order, against the specification's
+  statement that no waiter is overtaken. In the non-inclusive build a
+  WriteBack's fill pass does not check for set waiters, so it can take a
+  way freed by a retirement before the woken oldest waiter; the oldest
+  waiter of a set that finds a way but no writeback buffer entry leaves the
+  set queue to wait for the buffer and may lose the way to the next waiter;
+  and the victim writer takes a free writeback buffer entry ahead of
+  waiters parked for one. These were found by reading the RTL while the
+  specification was written, and no test shows a retirement past the bound.
+- One mutant row was removed because its line is gone (the drawn response
+  id of the tracker's response sender). No new rows were drawn for the
+  restructured tracker, arbiter and match.
 - Killing the shell of a `make synth` run leaves its synthesis process
   running. A run killed for memory or time fails the target.
 - The simulator sometimes restarts a run after an internal fault when the
