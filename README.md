@@ -272,8 +272,10 @@ reason.
 - Known performance weaknesses: in the non-inclusive build an I/O write to a
   line with filter holders takes one more pass than it needs, and I/O fill
   and commit passes sometimes reserve a data bank they do not use.
-- The whole-cache flush and threshold tests run one to five minutes each,
-  because a walk by sets makes 16,384 or 28,672 visits a slice.
+- The whole-cache flush and threshold tests run one to seven minutes each,
+  because a walk by sets makes 16,384 or 28,672 visits a slice. With the
+  new queue and read-data tests, the test command took 31 minutes on eight
+  cores here, beside other jobs, against the 30 minutes it aims at.
 - After the split, `hyl_tracker.v` (about 1,000 lines), `hyl_tag_pipe.v`
   (850), `hyl_slice.v` (720) and `hyl_slice_pipe.v` (630) are still over
   600 lines, mostly port lists, wire declarations and instance connections.
