@@ -87,7 +87,8 @@ $(BUILD_DIR)/test_ref: $(REF_SOURCES) dv/model/hyl_ref.h dv/model/test_ref.c
 	cc -std=c99 -O2 -Wall -DHYL_REF_UNIT_TEST -Idv/model -o $@ $(REF_SOURCES) dv/model/test_ref.c
 
 # Random regression, outside CI: every random test on many seeds in both builds.
-# A test the testbench does not know fails like any other.
+# A test the testbench does not know fails like any other. Seeds go in the
+# outer loop, so a run cut short has covered every test and build alike.
 REGRESS_TESTS ?= t_random_private t_random_shared t_random_io
 REGRESS_SEEDS ?= 50
 REGRESS_FIRST_SEED ?= 1001
@@ -98,8 +99,8 @@ REGRESS_LIST := $(BUILD_DIR)/regress/regress.list
 
 regress:
 	mkdir -p $(BUILD_DIR)/regress
-	for test in $(REGRESS_TESTS); do for build in $(BUILDS); do \
-		for seed in $$(seq $(REGRESS_FIRST_SEED) $$(( $(REGRESS_FIRST_SEED) + $(REGRESS_SEEDS) - 1 ))); do \
+	for seed in $$(seq $(REGRESS_FIRST_SEED) $$(( $(REGRESS_FIRST_SEED) + $(REGRESS_SEEDS) - 1 ))); do \
+		for test in $(REGRESS_TESTS); do for build in $(BUILDS); do \
 			echo "$$test $$build $$seed +traffic_cycles=$(REGRESS_CYCLES)"; \
 		done; done; done > $(REGRESS_LIST)
 	python3 dv/run_tests.py --list $(REGRESS_LIST) --build-dir $(BUILD_DIR)/regress \
