@@ -286,7 +286,7 @@ limit of 4 is reached at step 8.
 ``make -C formal quick`` runs 28 tasks. They are the 25 marked in the last
 column (every unit at its smaller sizes, the snoop-response class of the
 fabric, the read-data bound, both memory handler tasks and the cheap covers)
-and the mutant proof of M027. After the coherence
+and three of the mutant proofs (M021, M027 and M038). After the coherence
 engine's proof was added, one run with the default two jobs passed all 28 in
 2 min 51 s, make's own start included, while other work kept the load
 average near 41 on eight cores. It is meant for CI, and the whole set for
@@ -377,33 +377,55 @@ Mutants that cannot be killed
 A few rows of the mutant table change a line without changing what the
 design does, so no test can kill them. We prove such a row equivalent
 instead and mark it ``equivalent`` in its status column, which the mutant
-run accepts for a survivor. The table carries two such rows. Three earlier
-rows (M021, M035 and M038) wrote a zero constant as a plain ``0``, which has
-the same value at any width. They were redrawn as real faults on nearby
-lines and are now killed by tests, so their proofs are gone.
+run accepts for a survivor.
 
 ``formal/equiv/prove.py`` applies a row to a copy of the RTL exactly as the
 mutant runner does, finding the line by its old text, and proves that copy
 equal to a second copy of the unchanged RTL taken at the same time. The
 method comes from the file in ``formal/equiv/`` named after the row's RTL file
-(``hyl_tracker_entry.sby`` and ``hyl_coh_engine.ys``). A row whose old
+(``hyl_tracker_entry.sby``, ``hyl_tag_fields.ys`` and so on). A row whose old
 text is not found exactly once, or that leaves its file as it was, fails,
 and so does a proof that is not decided within 600 s. Each row is a task
-named after it. ``make -C formal`` and ``make -C formal equiv`` run both,
-``make -C formal quick`` the one that takes seconds, and
+named after it. ``make -C formal`` and ``make -C formal equiv`` run all
+five, ``make -C formal quick`` the three that take seconds, and
 ``make -C formal equiv@M027`` one alone.
 
 ====  =================  =====================================  ==================  ======  =======  =====
 Row   Module             Built as                               Method              Result  Time     Quick
 ====  =================  =====================================  ==================  ======  =======  =====
+M021  hyl_fabric_up      WIDTH 53                               eqy, sat            pass    6.2 s    yes
+M038  hyl_maint_walker   non-inclusive                          eqy, sat            pass    6.4 s    yes
+M035  hyl_tag_pipe       non-inclusive, full size, without the  yosys equiv passes  pass    93.8 s
+                         filter pipeline
 M027  hyl_tracker_entry  request entry and writeback slot       miter, abc pdr      pass    11.1 s   yes
 M048  hyl_coh_engine     inclusive slice without the other      yosys equiv passes  pass    139.1 s
                          units, and the non-inclusive engine
 ====  =================  =====================================  ==================  ======  =======  =====
 
-The times come from an earlier run of these tasks, two at a time, with
-Yosys 0.69 and SBY 0.68, while other work kept the load average near 41 on
-eight cores.
+The times of M021, M038, M027 and M048 come from one run of those four
+tasks, two at a time, with Yosys 0.69, SBY 0.68 and eqy 3bee46b, while other
+work kept the load average near 41 on eight cores. The time of M035 comes
+from an earlier run of the first four rows, two at a time, with the load
+average near 50.
+
+M021, M038 and M035 write a zero constant as a plain ``0`` (``source = 0;``
+in place of ``source = {`HYL_AGENT_W{1'b0}};``), which has the same value at
+any width. For the first two, eqy matches the nets of the two copies by name
+and proves them on one merged partition. We merge because a yosys run for
+each net's own partition took several times longer than the proof.
+
+eqy could not take the tag pipeline. Merging its partitions crashed the
+partitioner, and one collected group was still undecided after ten minutes.
+Left alone, it made thousands of partitions. M035 is
+therefore proved with the yosys passes ``equiv_make``, ``equiv_simple`` and
+``equiv_induct`` in one run. They match 5,368 nets of the two copies by
+name, registers included, and prove each from its own input cone, with the
+other matched nets as cut points. What is compared is ``hyl_tag_pipe`` with
+INCLUSIVE 0 and its default sizes (SLICE_ID 0, SET_W 10, TAG_ENTRY_W 43),
+with the ``hyl_filter_pipe`` instance taken out. Its outputs become inputs
+that both copies share, and its inputs are compared like outputs. This build
+calls ``line_of`` in all three of its places, and the function is the same
+in the inclusive build.
 
 M027 moves the reset value of ``vict_data_reg``, which needs a sequential
 proof. The harness ``tracker_entry_equiv.sv`` wraps two yosys miters of the
@@ -416,7 +438,8 @@ generation) are assumed to power up alike in the two copies, since they
 stand for the same flops. abc pdr proves the miter unbounded and needs no
 helper invariant.
 
-Allocation does not write ``vict_data_reg``. The register is read only while
+The row's earlier note said the value is overwritten at allocation, but
+allocation does not write ``vict_data_reg``. The register is read only while
 ``vict_reg`` is set (in ``vict_send`` and ``maint_last_ready``), and the MISS
 result that sets ``vict_reg`` also writes ``vict_data_reg`` from its inputs
 alone. Its reset value is therefore never seen.
@@ -426,11 +449,9 @@ to 1 in place of 0. In the inclusive build that net leaves the engine, runs
 through ``hyl_slice`` to the tag pipeline's input of the same name, and ends
 there in a tie-off, because the inclusive tag pipeline builds no snoop filter.
 The engine alone differs on that output, so we compare the whole inclusive
-slice (SLICE_ID 0, SET_W 10) instead, with the yosys passes ``equiv_make``,
-``equiv_simple`` and ``equiv_induct`` in one run. The tracker, replacement,
-data array, data buffer, memory handler, maintenance walker and SRAM macros
-are cut out, their outputs becoming inputs that both copies share and their
-inputs compared like outputs. What is compared is the tag pipeline with its
+slice (SLICE_ID 0, SET_W 10) instead. The tracker, replacement, data array,
+data buffer, memory handler, maintenance walker and SRAM macros are cut out
+as in the M035 proof, so what is compared is the tag pipeline with its
 arbiter, the engine with its snoop queue and the slice's own logic, registers
 included. Nets that drive nothing are removed before the match. Without
 that step ``equiv_make`` would pair the mutated net itself, which differs by
@@ -441,9 +462,11 @@ not build that branch of the file, and a row there would otherwise pass
 unseen.
 
 To check that each method can fail, we applied faults that do change the
-design, from a scratch table and not as tasks. A reset value of 1 for
-``vict_reg`` failed under pdr with the outputs apart at step 2. Against the
-coherence engine's script, ``a_tag_valid = 1'b1;`` in place of
+design, from a scratch table and not as tasks. ``source = 1;`` in
+``hyl_fabric_up`` failed under eqy, a reset value of 1 for ``vict_reg``
+failed under pdr with the outputs apart at step 2, and
+``line_of[bit_index] = 1'b0;`` on the set bits failed under the equiv passes.
+Against the coherence engine's script, ``a_tag_valid = 1'b1;`` in place of
 ``d_valid_bit`` in the inclusive table failed the slice on ``a_tag_valid``,
 and a reset value of 1 for the snoop queue's ``held_reg`` failed it on that
 register. ``a_lock = 1'b0;`` in place of ``f_lock`` in the non-inclusive
@@ -451,9 +474,12 @@ branch passed the slice and failed the engine on ``a_lock``. Setting
 ``a_sf_write`` to 1 in the inclusive branch, another output that the
 inclusive tag pipeline only ties off, passed like M048.
 
-``dv/mutants/draw.py`` does not offer an operator whose new text has the
+``dv/mutants/draw.py`` no longer offers an operator whose new text has the
 value of the old one. That is a line that is unchanged apart from spacing,
 or an assignment whose old and new right-hand sides are both zero constants.
+Rows already in the table stay. A dry draw of 30 rows into a copy of the
+table (seed ``dry1``) drew none of that kind, where about 200 lines of the
+RTL would have offered one before.
 
 What is not proved
 ------------------

@@ -14,13 +14,13 @@ tasks_of = $(or $(shell $(SBY) --dumptasks $(1) 2>/dev/null),$(error no tasks fo
 ALL_TASKS := $(foreach file,$(SBY_FILES),$(addprefix $(basename $(file))@,$(call tasks_of,$(file))))
 
 # Mutant rows proved equivalent to the RTL, one task each
-EQUIV_ROWS := M027 M048
+EQUIV_ROWS := M021 M027 M035 M038 M048
 EQUIV_TASKS := $(addprefix equiv@,$(EQUIV_ROWS))
 ALL_TASKS += $(EQUIV_TASKS)
 
 # The quick run, which CI takes: every unit at its smaller sizes, one fabric
 # class, the read-data bound, the memory handler, the cheap covers and the
-# mutant proof that takes seconds
+# mutant proofs that take seconds
 QUICK_TASKS := hyl_fifo@depth1 hyl_fifo@depth2 hyl_fifo@depth3 hyl_fifo@depth4 hyl_fifo@depth8 \
 	hyl_rr_arb@n4 hyl_rr_arb@n9 hyl_rr_arb@n16 hyl_rr_arb@n9_cover \
 	hyl_fabric_ingress@depth2 hyl_fabric_ingress@depth4 hyl_fabric_ingress@depth4_cover \
@@ -28,7 +28,7 @@ QUICK_TASKS := hyl_fifo@depth1 hyl_fifo@depth2 hyl_fifo@depth3 hyl_fifo@depth4 h
 	hyl_io_order@e4 hyl_io_order@e8 hyl_io_order@e4_cover hyl_io_bursts@b4 hyl_io_bursts@b4_cover \
 	hyl_io_read@order_cover hyl_snoop_filter@set3 hyl_snoop_filter@set4 hyl_snoop_filter@set3_cover \
 	hyl_mem_handler@safety hyl_mem_handler@reach \
-	equiv@M027
+	equiv@M021 equiv@M027 equiv@M038
 
 # A subset by name: make FORMAL_TASKS="hyl_fifo@depth1 hyl_rr_arb@n4"
 FORMAL_TASKS ?= $(ALL_TASKS)

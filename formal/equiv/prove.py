@@ -38,7 +38,7 @@ def find_row(table, row_id):
 
 
 def run_tool(command, cwd, log, limit):
-    # ABC can hang on a long TMPDIR, so the tools get /tmp. sby runs make of its own,
+    # ABC can hang on a long TMPDIR, so the tools get /tmp. eqy runs make of its own,
     # which must not join the job server of ours.
     environment = {key: value for key, value in os.environ.items()
                    if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
@@ -54,6 +54,13 @@ def run_tool(command, cwd, log, limit):
             os.killpg(process.pid, signal.SIGKILL)
             process.wait()
             return None
+
+
+def eqy_status(workdir):
+    for status in ("PASS", "FAIL", "UNKNOWN", "ERROR", "TIMEOUT"):
+        if (workdir / status).exists():
+            return status
+    return "ERROR"
 
 
 def sby_status(workdir):
@@ -73,6 +80,9 @@ def engine_of(config):
     text = config.read_text()
     if config.suffix == ".ys":
         return "yosys equiv"
+    if config.suffix == ".eqy":
+        uses = re.findall(r"^\s*use\s+(\S+)", text, re.M)
+        return "eqy " + "+".join(dict.fromkeys(uses)) if uses else "eqy"
     section = re.search(r"^\[engines\]\s*\n(.*?)(^\[|\Z)", text, re.M | re.S)
     lines = [line.strip() for line in section.group(1).splitlines() if line.strip()] if section else []
     return lines[-1] if lines else "none"
@@ -101,7 +111,7 @@ def main():
 
     # One config per RTL module, named after its file
     stem = Path(row["file"]).stem
-    configs = [HERE / f"{stem}{suffix}" for suffix in (".sby", ".ys")]
+    configs = [HERE / f"{stem}{suffix}" for suffix in (".eqy", ".sby", ".ys")]
     configs = [path for path in configs if path.exists()]
     if len(configs) != 1:
         return report("FAIL(NOCONFIG)")
@@ -123,6 +133,8 @@ def main():
 
     if config.suffix == ".sby":
         command = ["sby", "-f", "-d", "work", config.name]
+    elif config.suffix == ".eqy":
+        command = ["eqy", "-f", "-d", "work", "-j", "1", config.name]
     else:
         command = ["yosys", "-ql", "work.log", config.name]
     shutil.copy(config, run_dir / config.name)
@@ -130,7 +142,8 @@ def main():
     code = run_tool(command, run_dir, run_dir / "run.log", args.timeout)
     if code is None:
         return report("FAIL(TIMEOUT)", engine)
-    status = {".sby": lambda: sby_status(run_dir / "work"),
+    status = {".eqy": lambda: eqy_status(run_dir / "work"),
+              ".sby": lambda: sby_status(run_dir / "work"),
               ".ys": lambda: yosys_status(run_dir / "work.log")}[config.suffix]()
     if status == "PASS" and code != 0:
         status = "ERROR"
