@@ -161,9 +161,10 @@ asks for the destination agent once a line for it is complete. If the slice
 keeps asking, the line is granted within 2 x NA cycles of the first cycle
 of the request, where NA is the number of agents (nine: eight cores and the
 I/O bridge), so within 18 cycles, and beat 0 reaches the core port five
-cycles after the grant. The bound holds while the block holds at least two
-data credits of the destination in every cycle of the wait, except the cycle
-right after another line was taken for it. To meet that condition at full
+cycles after the grant. The bound holds while, in every cycle of the wait,
+the block will hold at least two data credits of the destination in the next
+cycle, counting the credits returned in this cycle and the two of any line
+taken for the destination in this cycle. To meet that condition at full
 rate, an agent must offer at least eight data credits and return each one in
 the cycle after its beat. Every core must do so to be given the bound, and
 the I/O bridge does.
