@@ -444,7 +444,7 @@
 
   // Waiters for an entry, oldest first: P1, W1 (the oldest waiter of set S,
   // woken by a mask write into a dirty way), X's WriteBack (non-inclusive
-  // build), P2, then P3 and P4 sent as an entry comes free. Each takes an
+  // build), the I/O write V, P2, then P3 and P4 sent as an entry comes free. Each takes an
   // entry for a dirty victim, so the memory writes of the victims give the
   // order in which the entries were taken. Y misses in S after W1 and must
   // not take W1's way.
@@ -463,6 +463,8 @@
     longint d_p4;
     longint d_s;
     longint d_x;
+    longint d_v;
+    longint v;
     longint p1;
     longint p2;
     longint p3;
@@ -505,12 +507,15 @@
     d_x  = fresh_line(slice, $urandom_range((1 << `HYL_SET_W) - 1));
     x    = fresh_line(slice, int'(d_x[`HYL_SET_W-1:0]));
     x_out = fresh_line(slice, int'(d_x[`HYL_SET_W-1:0]));
+    d_v  = fresh_line(slice, $urandom_range((1 << `HYL_SET_W) - 1));
+    v    = fresh_line(slice, int'(d_v[`HYL_SET_W-1:0]));
     order_dirty(0, 3, d_p1);
     order_dirty(0, 3, d_p2);
     order_dirty(0, 3, d_p3);
     order_dirty(0, 3, d_p4);
     order_dirty(1, 0, d_s);
     order_dirty(1, 0, d_x);
+    order_dirty(1, 0, d_v);
 
     // X holds its line in M outside the LLC (non-inclusive build)
     if (!INCLUSIVE) begin
@@ -552,10 +557,13 @@
       push(2, make_op(OP_EVICT, x));
       order_expect_parks("X's WriteBack on an entry", 1);
     end
+    apb_write(REG_IO_MASK, 32'h0001);
+    u_io.write(0, addr_of(v), 1, 5);
+    order_expect_parks("I/O write V on an entry", 1);
     push(5, make_op(OP_LOAD, p2, AFTER_DROP));
     order_expect_parks("P2 on an entry", 1);
 
-    dirty = '{d_p1, d_s, d_x, d_p2, d_p3, d_p4};
+    dirty = '{d_p1, d_s, d_x, d_v, d_p2, d_p3, d_p4};
     order_among(order_writes, first_write, dirty, seen);
     if (seen.size() != 0)
       tb_error($sformatf("%0d dirty victims written while every writeback buffer entry was reserved",
@@ -576,10 +584,11 @@
     wait_idle(20000);
     for (int c = 0; c < CORES; c++) l2_cfg[c].cos = 0;
 
-    labels = '{"P1", "W1", "X", "P2", "P3", "P4"};
+    apb_write(REG_IO_MASK, 32'h0003);
+    labels = '{"P1", "W1", "X", "V", "P2", "P3", "P4"};
     order_among(order_writes, first_write, dirty, seen);
-    if (INCLUSIVE) expected = '{d_p1, d_s, d_p2};
-    else expected = '{d_p1, d_s, d_x, d_p2};
+    if (INCLUSIVE) expected = '{d_p1, d_s, d_v, d_p2};
+    else expected = '{d_p1, d_s, d_x, d_v, d_p2};
     for (int k = 0; k < expected.size(); k++) begin
       if (k >= seen.size() || seen[k] != expected[k]) begin
         order_expect("writeback buffer entries", expected, seen, dirty, labels);
@@ -591,7 +600,7 @@
                          expected.size() + 2));
     $display("writeback buffer entries: victims written %s",
              order_text(seen, dirty, labels));
-    waiters = '{p1, w1, x, p2, p3, p4};
+    waiters = '{p1, w1, x, v, p2, p3, p4};
     foreach (dirty[k]) begin
       int at;
       at = order_position(order_writes, dirty[k], first_write);
