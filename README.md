@@ -286,14 +286,18 @@ reason.
   (t_ddat_hotspot). The specification leaves that order free and bounds the
   wait only by the retirement bound.
 - Waiters are not always served in age order, against the specification's
-  statement that no waiter is overtaken. In the non-inclusive build a
-  WriteBack's fill pass does not check for set waiters, so it can take a
-  way freed by a retirement before the woken oldest waiter; the oldest
-  waiter of a set that finds a way but no writeback buffer entry leaves the
-  set queue to wait for the buffer and may lose the way to the next waiter;
-  and the victim writer takes a free writeback buffer entry ahead of
-  waiters parked for one. These were found by reading the RTL while the
-  specification was written, and no test shows a retirement past the bound.
+  statement that no waiter is overtaken. `t_order_wb_entries/noninc` fails:
+  a non-inclusive WriteBack whose fill needs a writeback buffer entry for a
+  dirty victim is not counted as parked and writes its victim before an
+  older miss that had parked for an entry (seed 206, victim written at
+  cycle 2,110 against the older miss's at 2,130). Reading the RTL found two
+  more cases that no test shows yet: the oldest waiter of a set that finds a
+  way but no writeback buffer entry leaves the set queue to wait for the
+  buffer and may lose the way to the next waiter, and a non-inclusive
+  WriteBack's fill pass does not check for set waiters
+  (`t_order_writeback_fill` passes in both builds, so its timing did not
+  meet that case). The other `t_order_*` tests pass in both builds. No test
+  shows a retirement past the bound.
 - One mutant row was removed because its line is gone (the drawn response
   id of the tracker's response sender). No new rows were drawn for the
   restructured tracker, arbiter and match.
