@@ -2589,6 +2589,7 @@ module tb_top #(
   `include "tb_tests_cover.svh"
   `include "tb_tests_ddat.svh"
   `include "tb_tests_queues.svh"
+  `include "tb_tests_mut_commit.svh"
 
   // Test selection
 
@@ -2711,6 +2712,7 @@ module tb_top #(
       "t_set_storm":           t_set_storm();
       "t_same_set_arrivals":   t_same_set_arrivals();
       "t_queue_exhaust":       t_queue_exhaust();
+      "t_lone_upgrade":        t_lone_upgrade();
       default:              $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();
