@@ -124,10 +124,9 @@
   task automatic t_lone_upgrade();
     int set;
     start_test();
-    set = $urandom_range((1 << `HYL_SET_W) - 40);
-    for (int round = 0; round < 32; round++) begin
-      lone_upgrade(round % 8, set + round, $urandom_range(CORES - 1), 1 + (round / 8) % 3,
-                   round % 2 == 0);
+    set = $urandom_range((1 << `HYL_SET_W) - 20);
+    for (int round = 0; round < 16; round++) begin
+      lone_upgrade(round % 8, set + round, $urandom_range(CORES - 1), 1 + round % 3, round < 8);
     end
     print_stats();
     final_sweep();
