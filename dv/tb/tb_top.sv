@@ -2590,6 +2590,7 @@ module tb_top #(
   `include "tb_tests_ddat.svh"
   `include "tb_tests_queues.svh"
   `include "tb_tests_order.svh"
+  `include "tb_tests_mut_commit.svh"
 
   // Test selection
 
@@ -2716,6 +2717,7 @@ module tb_top #(
       "t_order_writeback_fill": t_order_writeback_fill();
       "t_order_wb_entries":    t_order_wb_entries();
       "t_order_snoop_queue":   t_order_snoop_queue();
+      "t_lone_upgrade":        t_lone_upgrade();
       default:              $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();
