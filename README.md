@@ -225,17 +225,14 @@ reason.
   external delays.
 - `make gate-test` runs without the bound checkers, whose modules are gone
   from the netlist.
-- `M054` (coherence engine, the commit flag of an Upgrade granted E to a
-  core that alone holds the line, inclusive build) survives tb_tracker,
-  t_random_shared, t_random_private, t_backinv_upgrade and t_cover_noninc. It was drawn in this release with M051 to M053, which
-  are killed. No test was written for it and no equivalence proof was tried.
-  The mutant runner reports a survivor listed here without failing.
-- Five mutant rows are proved equivalent rather than killed, one more than
-  the two waivers a table may carry: M021, M035 and M038 write the value their
-  line already writes (the drawing script no longer offers such a fault),
-  M027 changes a reset value that is rewritten before any read, and M048
-  reaches only a tie-off of the inclusive build. Each proof is a task of
-  `make -C formal equiv`. No row is waived on reasoning alone.
+- Five mutant rows survive because they are proved equivalent, and none is
+  waived. M021, M035 and M038 write the value their line already writes
+  (the drawing script no longer offers such a fault), M027 changes a reset
+  value that is rewritten before any read, and M048 reaches only a tie-off
+  of the inclusive build. Each proof is a task of `make -C formal equiv`.
+  Drawn rows stay in the table, so real faults on the lines next to the
+  first three were added as new rows (M093, M099 and M103), and tests kill
+  them.
 - `make formal` as a whole is not in CI. `make formal-quick` in CI runs the
   28 tasks that decide in seconds, three mutant proofs among them.
 - `make coverage` was not run on this RTL, and on the release RTL its run
