@@ -809,6 +809,7 @@ module tb_tracker;
     $display("%0d back-invalidations, %0d victim reads, %0d fixups", back_invalidations,
              victim_reads, fixups);
     if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED with %0d errors", errors);
     $finish;
   end
 
