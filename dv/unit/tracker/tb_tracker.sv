@@ -207,6 +207,7 @@ module tb_tracker;
   logic [`HYL_MEM_DATA_W-1:0] mem[logic [`HYL_LINE_W-1:0]];
   mem_op_t read_queue[$];
   mem_op_t write_queue[$];
+  bit write_hold = 0;
 
   function automatic logic [`HYL_MEM_DATA_W-1:0] mem_get(logic [`HYL_LINE_W-1:0] line);
     if (!mem.exists(line)) begin
@@ -217,7 +218,7 @@ module tb_tracker;
 
   always @(posedge clk) begin
     m_mem_rd_ready <= (MEM_STALL == 0) || ($urandom_range(0, 3) != 0);
-    m_mem_wr_ready <= (MEM_STALL == 0) || ($urandom_range(0, 8 * MEM_STALL - 1) == 0);
+    m_mem_wr_ready <= ((MEM_STALL == 0) || ($urandom_range(0, 8 * MEM_STALL - 1) == 0)) && !write_hold;
   end
 
   always @(posedge clk) begin
@@ -261,11 +262,16 @@ module tb_tracker;
   logic [`HYL_AGENT_W+`HYL_URSP_W-1:0] ursp_queue[$];
   logic [`HYL_AGENT_W+`HYL_SRSP_W-1:0] srsp_queue[$];
   logic [`HYL_AGENT_W+`HYL_UDAT_W-1:0] udat_queue[$];
+  bit response_open = 1;
+  int response_wait = 0;
 
   always @(posedge clk) begin
     if (s_req_valid && s_req_ready) void'(req_queue.pop_front());
     if (s_ursp_valid && s_ursp_ready) void'(ursp_queue.pop_front());
-    if (s_srsp_valid && s_srsp_ready) void'(srsp_queue.pop_front());
+    if (s_srsp_valid && s_srsp_ready) begin
+      void'(srsp_queue.pop_front());
+      response_wait = 0;
+    end
     if (s_udat_valid && s_udat_ready) void'(udat_queue.pop_front());
   end
 
@@ -274,7 +280,7 @@ module tb_tracker;
     s_req_flit   = s_req_valid ? req_queue[0] : '0;
     s_ursp_valid = ursp_queue.size() > 0;
     s_ursp_flit  = s_ursp_valid ? ursp_queue[0] : '0;
-    s_srsp_valid = srsp_queue.size() > 0;
+    s_srsp_valid = (srsp_queue.size() > 0) && response_open;
     s_srsp_flit  = s_srsp_valid ? srsp_queue[0] : '0;
     s_udat_valid = udat_queue.size() > 0;
     s_udat_flit  = s_udat_valid ? udat_queue[0] : '0;
@@ -340,6 +346,8 @@ module tb_tracker;
   bit have_beat0[8];
 
   int errors = 0;
+  int wb_drops = 0;
+  int wb_meetings = 0;
   int done_ops = 0;
   int grants = 0;
   int threads_done = 0;
@@ -772,7 +780,17 @@ module tb_tracker;
       end
     join_any
 
+    // A last request may wait behind a maintenance walk, so we give the cores
+    // the retirement bound, with 50 cycles for memory and 20 for a core
     traffic_done = 1;
+    for (int waited = 0; waited < 40 * (2 * 50 + 2 * 20 + 64); waited++) begin
+      automatic bit idle = 1;
+      for (int core = 0; core < 8; core++) begin
+        if (busy[core] || evict_busy[core]) idle = 0;
+      end
+      if (idle) break;
+      @(posedge clk);
+    end
     repeat (200) @(posedge clk);
     for (int core = 0; core < 8; core++) begin
       if (busy[core] || evict_busy[core]) fail($sformatf("core %0d never finished", core));
@@ -808,6 +826,20 @@ module tb_tracker;
              parks[1], parks[2], retries);
     $display("%0d back-invalidations, %0d victim reads, %0d fixups", back_invalidations,
              victim_reads, fixups);
+
+    // Every writeback buffer entry is back once the slice is idle
+    for (int index = 0; index < `HYL_WB_ENTRIES; index++) begin
+      automatic bit pooled = 0;
+      for (int k = 0; k < dut.u_tracker.pool_count_reg; k++) begin
+        if (dut.u_tracker.pool_index_reg[k] == index) pooled = 1;
+      end
+      if ((dut.u_mem_handler.wb_state_reg[index] != dut.u_mem_handler.WB_FREE) && !pooled)
+        fail($sformatf("writeback buffer entry %0d is still held at the end", index));
+    end
+    $display("%0d writeback buffer entries given back at the write stage, %0d of them beside a cancel",
+             wb_drops, wb_meetings);
+    if (wb_meetings == 0) fail("no cancel met a give-back at the write stage");
+
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
     $finish;
@@ -840,6 +872,61 @@ module tb_tracker;
       taken = s_udat_valid && s_udat_ready;
       taken_beat = s_udat_flit[`HYL_UDAT_BEAT];
       armed = 1;
+    end
+  end
+
+  // Writeback buffer cancels. A pass that gives back the entry it took while
+  // parked and an entry that cancels its reservation share one cancel port.
+  // To make them meet, we stop memory writes now and then, so that passes
+  // park on the buffer. After each stop a snoop response waits up to 16
+  // cycles, unless the pass in decide holds an entry that it will not use.
+  bit response_gate = 0;
+
+  wire give_back_next = dut.u_pipe.u_tag_pipe.u_write.d_valid &&
+      !dut.u_pipe.u_tag_pipe.u_write.d_scan && !dut.u_pipe.u_tag_pipe.u_write.a_need_wb &&
+      dut.u_tracker.e_wb_reserved[dut.u_tracker.d_id] && !dut.u_tracker.e_victim_phase[dut.u_tracker.d_id];
+
+  // Decided at the falling edge, so that the slice and the queue see one value
+  always @(negedge clk) begin
+    if (srsp_queue.size() == 0) response_wait = 0;
+    else response_wait++;
+    response_open = !response_gate || (srsp_queue.size() == 0) || (srsp_queue[0][0] == SRSP_ACK) ||
+        (response_wait > 16) || give_back_next;
+  end
+
+  // Stalls end with the traffic, so that the last requests finish in time
+  task automatic stall_cycles(int count);
+    repeat (count) if (!traffic_done) @(posedge clk);
+  endtask
+
+  initial begin
+    wait (!rst);
+    while (!traffic_done) begin
+      stall_cycles($urandom_range(500, 1500));
+      write_hold <= !traffic_done;
+      stall_cycles($urandom_range(100, 300));
+      write_hold <= 1'b0;
+      response_gate <= !traffic_done;
+      stall_cycles($urandom_range(300, 600));
+      response_gate <= 1'b0;
+    end
+  end
+
+  // A reservation ends once, by its send or by one cancel
+  always @(posedge clk) begin
+    if (!rst) begin
+      if (dut.u_tracker.w_wb_drop) begin
+        wb_drops++;
+        if (|dut.u_tracker.e_cancel_req[`HYL_ENTRIES-1:0]) wb_meetings++;
+      end
+      if (dut.u_mem_handler.wb_cancel_valid &&
+          (dut.u_mem_handler.wb_state_reg[dut.u_mem_handler.wb_cancel_index] != dut.u_mem_handler.WB_RESERVED))
+        fail($sformatf("cancel of writeback buffer entry %0d, which is not reserved",
+                       dut.u_mem_handler.wb_cancel_index));
+      if (dut.u_mem_handler.wb_send_valid &&
+          (dut.u_mem_handler.wb_state_reg[dut.u_mem_handler.wb_send_index] != dut.u_mem_handler.WB_RESERVED))
+        fail($sformatf("send of writeback buffer entry %0d, which is not reserved",
+                       dut.u_mem_handler.wb_send_index));
     end
   end
 
