@@ -427,4 +427,34 @@ listed in the models document.
        entry.
      - ordering, bound reasoning
      - None yet. Listed in the known issues.
-     - none
+     - ``t_order_wb_entries`` fails in the non-inclusive build (a
+       WriteBack's victim written before an older miss's). The other two
+       cases have no failing test yet.
+   * - 43
+     - The tracker, the tag pipeline stages, the pass arbiter, the
+       read-data match and crossbar and the walker's registered grant had
+       no mutant rows on their rewritten logic. M054 survived every test,
+       because no test made an inclusive Upgrade from a core that alone
+       holds the line.
+     - check that cannot run
+     - Rows M055 to M103 were drawn on the rewritten files, at least three
+       in each, and every one is killed. ``t_lone_upgrade`` kills M054.
+       ``tb_tracker`` now meets a writeback cancel with a write-stage drop
+       and fails if the meeting never happens. M021, M035 and M038 keep
+       their proofs, and real faults on their neighbouring lines were added
+       as new rows.
+     - ``make mutants`` (every row), ``tb_tracker``, ``tb_fabric``,
+       ``tb_maint_walker``, ``t_lone_upgrade``, ``t_io_write_hit_way``,
+       ``t_model_wake_in_flight``
+   * - 44
+     - The specification's credit condition for the read-data bound was
+       looser than the one the match is built and proved for. It let the
+       destination's credits drop below two in the cycle after another line
+       was taken. A random run of the match alone under that wording saw
+       grants 26 and 35 cycles after the request, against the 18 stated.
+     - specification error
+     - The specification now states the condition as built: in every cycle
+       of the wait, two credits in the next cycle, counting returns and the
+       credits of a line taken in this cycle. An agent with eight credits
+       that returns each in the cycle after its beat meets it.
+     - ``make -C formal hyl_fabric_match@progress``, ``tb_fabric``
