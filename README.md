@@ -296,8 +296,18 @@ reason.
   meet that case). The other `t_order_*` tests pass in both builds. No test
   shows a retirement past the bound.
 - One mutant row was removed because its line is gone (the drawn response
-  id of the tracker's response sender). No new rows were drawn for the
-  restructured tracker, arbiter and match.
+  id of the tracker's response sender).
+- Faults tried while drawing rows that no test catches and that were left
+  out of the table: clearing the decide stage's set-wait flag
+  (`hyl_tag_lookup`) survives `tb_tracker`, `t_same_set_arrivals`,
+  `t_set_storm` and `t_order_set_ways` in both builds, and a wrong bank bit
+  in the arbiter's grant survives `tb_tracker`, `t_smoke` and
+  `t_uniform_hits`. Whether either is equivalent is not known. Two faults of
+  the read-data match were shown by argument, by the match's proofs run on
+  the faulty copy and by a random run to change nothing at its ports.
+- The tracker's unit test prints its pass line even when a bound checker's
+  assertion fired. The test still fails through the simulator's exit
+  status, which is what `make test` reads.
 - Killing the shell of a `make synth` run leaves its synthesis process
   running. A run killed for memory or time fails the target.
 - The simulator sometimes restarts a run after an internal fault when the
