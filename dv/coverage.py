@@ -35,6 +35,19 @@ V{top}_{top}__%.o: VK_PCH_I_FAST = -include V{top}__pch.h
 V{top}_{top}__%.o: VK_PCH_I_SLOW = -include V{top}__pch.h
 """
 RUN = "{objdir}/V{top} +verilator+seed+{seed} {plusargs} +verilator+coverage+file+{data}"
+# Only the RTL and the cover module are reported, so the testbench files get
+# no line points. This takes a good part of the C++ out of tb_top.
+TESTBENCH_OFF = """\
+`verilator_config
+coverage_off -file "*dv/tb/tb_*"
+coverage_off -file "*dv/tb/hyl_l2_model.sv"
+coverage_off -file "*dv/tb/hyl_axi_*"
+coverage_off -file "*dv/tb/hyl_commit_mon.sv"
+coverage_off -file "*dv/tb/hyl_ref_dpi.sv"
+coverage_off -file "*dv/checkers/*"
+coverage_off -file "*dv/unit/*"
+coverage_off -file "*verilated_std.sv"
+"""
 
 
 def read_filelist(root, path, seen=None):
@@ -141,6 +154,13 @@ def percent(hit, total):
     return f"{100.0 * hit / total:5.1f}%" if total else "    -"
 
 
+def available_gib():
+    for line in Path("/proc/meminfo").read_text().splitlines():
+        if line.startswith("MemAvailable:"):
+            return int(line.split()[1]) / 1048576
+    return 0.0
+
+
 def tree_memory(pid):
     # Resident memory of a process and all its descendants, in kiB
     parents, rss = defaultdict(list), {}
@@ -185,7 +205,9 @@ def main():
                         help="C++ optimization of the test benches")
     parser.add_argument("--groups", type=int, default=48,
                         help="output groups of the C++ of each testbench")
-    parser.add_argument("--build-timeout", type=int, default=3600)
+    parser.add_argument("--build-timeout", type=int, default=5400)
+    parser.add_argument("--top-memory", type=float, default=6.5,
+                        help="GiB that must be free per tb_top build before the builds start")
     parser.add_argument("--timeout", type=int, default=2400, help="seconds per run")
     parser.add_argument("--target", type=float, default=90.0)
     parser.add_argument("--tests", nargs="*", help="run only these tests (for debugging; "
@@ -246,8 +268,8 @@ def main():
         top = test["top"] == "tb_top"
         cmd = BUILD.format(opt=args.opt, groups=args.groups, threads=threads,
                            objdir=out / "obj" / key, top=test["top"],
-                           filelist=test["filelist"], extra=COVER_MODULE if top else "",
-                           params=test["params"])
+                           filelist=test["filelist"], params=test["params"],
+                           extra=f"{control} {COVER_MODULE}" if top else control)
         makefile = out / "obj" / f"{key}.mk"
         makefile.write_text(BENCH_MAKEFILE.format(top=test["top"]))
         status = run_tests.shell(f"MAKEFILES={makefile} {cmd}", root, log, args.build_timeout)
@@ -255,6 +277,9 @@ def main():
         word = "BUILT " if status == 0 else "TIMEOUT" if status is None else "BROKEN"
         print(f"{word} {key} in {minutes:.1f} min", flush=True)
         return status == 0
+
+    control = out / "obj" / "testbench_off.vlt"
+    control.write_text(TESTBENCH_OFF)
 
     def run(test):
         log = out / "logs" / f"{test['name'].replace('/', '_')}.log"
@@ -283,18 +308,32 @@ def main():
         problems.append("report only: no build or test was run")
         built, outcomes = dict.fromkeys(builds, True), {}
     else:
-        # The two tb_top builds share the jobs, then the unit builds and tests use them all
+        # Units first, which need little memory, then the two tb_top builds
+        # sharing the jobs once the machine has room for both
+        def run_all(chosen):
+            chosen = sorted(chosen, key=lambda t: -durations.get(t["name"], 1e9))
+            with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs)) as pool:
+                return dict(zip((t["name"] for t in chosen), pool.map(run, chosen)))
+
+        with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs)) as pool:
+            built = dict(zip(unit_builds, pool.map(lambda k: build(k, 1), unit_builds)))
+        results = run_all(t for t in tests if t["key"] in unit_builds and built[t["key"]])
+        need, waited = args.top_memory * len(top_builds), time.monotonic()
+        room = args.no_build or not top_builds or available_gib() >= need
+        while not room and time.monotonic() - waited < args.build_timeout:
+            print(f"coverage: {available_gib():.1f} GiB available, waiting for {need:.0f}",
+                  flush=True)
+            time.sleep(60)
+            room = available_gib() >= need
+        if not room:
+            problems.append(f"{need:.0f} GiB never came free for the tb_top builds")
         threads = max(1, args.jobs // max(1, len(top_builds)))
         with concurrent.futures.ThreadPoolExecutor(max(1, len(top_builds))) as pool:
-            built = dict(zip(top_builds, pool.map(lambda k: build(k, threads), top_builds)))
-        with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs)) as pool:
-            built.update(zip(unit_builds, pool.map(lambda k: build(k, 1), unit_builds)))
-            build_minutes = (time.monotonic() - started) / 60
-            print(f"coverage: builds took {build_minutes:.1f} min", flush=True)
-            runnable = [t for t in tests if built[t["key"]]]
-            runnable.sort(key=lambda t: -durations.get(t["name"], 1e9 if t["top"] == "tb_top"
-                                                       else 0))
-            results = dict(zip((t["name"] for t in runnable), pool.map(run, runnable)))
+            built.update(zip(top_builds, pool.map(lambda k: room and build(k, threads),
+                                                  top_builds)))
+        print(f"coverage: builds took {(time.monotonic() - started) / 60:.1f} min "
+              "with the unit tests", flush=True)
+        results.update(run_all(t for t in tests if t["key"] in top_builds and built[t["key"]]))
         outcomes = {name: result[0] for name, result in results.items()}
         durations.update({name: result[1] for name, result in results.items()})
         durations_file.write_text("".join(f"{name} {seconds:.0f}\n"
