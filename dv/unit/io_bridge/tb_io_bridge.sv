@@ -1317,11 +1317,19 @@ module tb_io_bridge;
     if (max_writes_in_flight != SLOTS)
       fail($sformatf("%0d line writes in flight at most, not %0d", max_writes_in_flight, SLOTS));
 
-    // R held back, so accepted reads pile up to the limit
+    // R held back, so accepted reads pile up to the limit. Each burst is one
+    // aligned line, because longer ones fill the read ring before the limit.
     defaults();
     gen_w_pct = 0;
     gen_r_pct = 100;
     r_out_max = 32;
+    full_size_pct = 100;
+    line_pct = 100;
+    long_pct = 0;
+    wrap_pct = 0;
+    fixed_pct = 0;
+    bad_pct = 0;
+    unaligned_pct = 0;
     ar_valid_pct = 100;
     rready_pct = 0;
     max_reads_waiting = 0;
