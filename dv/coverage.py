@@ -21,10 +21,13 @@ COVER_MODULE = "dv/tb/hyl_cover.sv"
 # dozen output groups left one piece of tb_top compiling for over ten
 # minutes, and the fabric's unit bench in one piece took longer still, so
 # every bench is split into more groups.
-BUILD = ("verilator --binary --quiet --timing --assert -Wno-fatal -Wno-lint -Wno-style "
+# The C++ is made in a second step, because Verilator holds its 2 GB of
+# tb_top until a build that it runs itself ends.
+BUILD = ("verilator --cc --exe --main --quiet --timing --assert -Wno-fatal -Wno-lint -Wno-style "
          "--x-assign unique --x-initial unique --coverage-line --coverage-user "
          "-CFLAGS -{opt} --output-groups {groups} -j {threads} --Mdir {objdir} "
-         "--top-module {top} -f {filelist} {extra} {params}")
+         "--top-module {top} -f {filelist} {extra} {params} "
+         "&& MAKEFILES={makefile} make -s -C {objdir} -f V{top}.mk -j {threads}")
 # The testbench's own module is one C++ class of some 40 MB, which takes most
 # of the build at -O1 and little of the run time, so it is compiled at -O0.
 # Its files cannot use the precompiled header made at -O1, so they include
@@ -266,13 +269,13 @@ def main():
         log.unlink(missing_ok=True)
         begin = time.monotonic()
         top = test["top"] == "tb_top"
-        cmd = BUILD.format(opt=args.opt, groups=args.groups, threads=threads,
+        makefile = out / "obj" / f"{key}.mk"
+        makefile.write_text(BENCH_MAKEFILE.format(top=test["top"]))
+        cmd = BUILD.format(makefile=makefile, opt=args.opt, groups=args.groups, threads=threads,
                            objdir=out / "obj" / key, top=test["top"],
                            filelist=test["filelist"], params=test["params"],
                            extra=f"{control} {COVER_MODULE}" if top else control)
-        makefile = out / "obj" / f"{key}.mk"
-        makefile.write_text(BENCH_MAKEFILE.format(top=test["top"]))
-        status = run_tests.shell(f"MAKEFILES={makefile} {cmd}", root, log, args.build_timeout)
+        status = run_tests.shell(cmd, root, log, args.build_timeout)
         minutes = (time.monotonic() - begin) / 60
         word = "BUILT " if status == 0 else "TIMEOUT" if status is None else "BROKEN"
         print(f"{word} {key} in {minutes:.1f} min", flush=True)
