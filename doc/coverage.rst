@@ -21,16 +21,29 @@ Running it
 ----------
 
 The benches are compiled at ``-O1`` in 48 output groups, except the
-testbench module's own C++ class (about 40 MB for ``tb_top``), which is
-compiled at ``-O0`` because it takes most of the build time at ``-O1`` and
-little of the run time. The C reference model is compiled as C++ here. The two
-``tb_top`` builds share the jobs, and the unit builds and all tests then use
-them all. Use ``--jobs 3`` or ``--jobs 4`` on a shared machine.
+testbench module's own C++ class of ``tb_top``, which is compiled at ``-O0``
+because it takes most of the build time at ``-O1`` and little of the run
+time. The C reference model is compiled as C++ here. Only the RTL and the
+cover module are measured, so the testbench, the checkers and the unit
+benches are built with line coverage off (a Verilator control file written
+into the build folder). This leaves every RTL and cover point in place and
+takes the testbench's counters out of ``tb_top``. Verilator writes the C++
+and exits before ``make`` compiles it, because a build that Verilator runs
+itself keeps the front end's 2 GB of ``tb_top`` resident to the end.
+
+The unit benches are built and run first, one job each. The two ``tb_top``
+builds then share the jobs, and they start only when 6.5 GiB per build is
+available, because each peaks at about 5 GB. The script waits for that
+memory for up to the build time-out and prints what is available every
+minute. The top-level tests then use all the jobs. Use ``--jobs 3`` or
+``--jobs 4`` on a shared machine.
 
 The run fails, with one ``FAIL`` line per reason, when:
 
-- a build fails or times out (one hour), or a test fails or times out
+- a build fails or times out (90 minutes), or a test fails or times out
   (40 minutes), because its data is then lost;
+- the memory for the ``tb_top`` builds never comes free within the build
+  time-out;
 - an RTL file is below 90% of its lines or of its branches, or the total is;
 - an RTL file has no data, because no build that read it finished a test;
 - a cover point is never hit, or missing from the data;
@@ -47,40 +60,66 @@ Exclusions
 
 ``dv/coverage_exclusions.txt`` names a line or range, the text of its first
 line and the reason. An entry that drifts with an edit fails the run rather
-than excluding the wrong code. Only constant functions are excluded, since
-they run during elaboration and never in a test.
+than excluding the wrong code. Two kinds of code are excluded: constant
+functions, which run during elaboration and never in a test, and the
+``default`` arms of case statements whose selector can only hold the named
+values. Each line of such an arm is its own entry.
 
-===================================  ==========  ======================================
-File                                 Points      Code
-===================================  ==========  ======================================
-``include/hyl_sram_macros.vh``       93          Macro choice and tiling of the RAM
-                                                 wrappers
-``common/hyl_secded_enc.v``          18          Hsiao check matrix
-``common/hyl_secded_dec.v``          18          Check matrix of the decoder
-===================================  ==========  ======================================
+=================================  =========  ===============================================
+File                               Lines      Code
+=================================  =========  ===============================================
+``include/hyl_sram_macros.vh``     10-127     Macro choice and tiling of the RAM wrappers
+``common/hyl_secded_enc.v``        14-39      Hsiao check matrix
+``common/hyl_secded_dec.v``        18-43      Check matrix of the decoder
+``slice/hyl_presence.v``           58         ``default`` of the mode, which both users
+                                              drive only with the six ``MODE_`` values
+``slice/hyl_maint_walker.v``       276, 277   ``default`` of the two-bit walker state,
+                                              which has four named states
+``io/hyl_io_write.v``              491, 492   ``default`` of a slot state, which is only
+                                              ever one of the seven named states
+=================================  =========  ===============================================
 
-The macro table moved from the two RAM wrappers into
-``hyl_sram_macros.vh``, which each wrapper includes. The script now reports
-every RTL file with points, included ones among them, so the table is
-counted and excluded where it lives.
+The macro table lives in ``hyl_sram_macros.vh``, which both RAM wrappers
+include, so it is counted and excluded there.
 
 Results
 -------
 
-The table below was measured on the RTL of the previous release with this
-release's cover module, before the non-inclusive home pass, the held
-completion pass and the I/O read limit changed the RTL. A run on the release
-RTL was started and stopped after 38 minutes of building, for time, so the
-release RTL has no coverage figures yet. The run below ran every test of the
-suite then, except the known issue ``t_backinv_fill_way/noninc``. All 147
-top-level runs and nine of the ten unit tests passed. ``tb_apb_regs`` failed
-in Verilator at its first back-to-back APB access (``PENABLE without
-PSEL``), so its data is missing here and the register block is measured by
-the top-level tests alone. Its driver now writes each bus signal once a
-cycle and passes in Verilator too. ``t_cover_noninc`` was added afterwards
-to reach ``c_park_snpq``, the one cover point this run missed, and has not
-been measured. The data of ``tb_data_array`` comes from a rebuild after its
-RAM flip case was added.
+A full ``make coverage`` (``COVERAGE_JOBS=4``) was started on the RTL of
+commit ``92d7683`` with the script of commit ``886a662``. It chose all 194
+tests: the ten unit tests and the 184 runs of ``dv/tests/tests.list`` (75
+tests in both builds), since the README lists no test under Known issues.
+The machine was shared with a layout run and a regression, at a load average
+between 35 and 80. The run had not reached the top-level tests when this
+section was written, so this RTL has no line, branch or cover point figures
+yet. What it measured is this.
+
+- The unit builds took 1.9 to 5.6 minutes each, and 11.6 for ``tb_fabric``.
+- Seven of the ten unit tests passed. ``tb_fabric`` stopped at its checker's
+  ``a_no_stale_grant`` (slice 7 granted to agent 6 on the request its go
+  took, at 2965 ns), ``tb_tracker`` at its beat check (entry 32 noted beat 0
+  that the slice did not take, cycle 124), and ``tb_io_bridge`` found 14
+  read bursts waiting at most where it expects 16. All three pass in the
+  simulator with seed 1. The I/O bench's held-R phase now sends one aligned
+  line per burst, because longer bursts fill the read ring before the burst
+  limit. With that change it passes in Verilator with seeds 1 to 4 and gives
+  every ``io/`` file 100% of its lines and branches on its own.
+- The ``tb_top`` builds waited nine minutes for 13 GiB. Their front ends took
+  25 minutes and 1.9 GB each, and wrote 406 MB (inclusive) and 473 MB
+  (non-inclusive) of C++ in about 210 and 240 files. Verilator flattens the
+  eight slices into the testbench's class, so all of it matches the ``-O0``
+  rule. The largest file (53 MB) took 5.8 GB to compile, and the second
+  build's copy of it was paused twice so that the two did not run the
+  machine out of memory. After 35 minutes of C++ about half of the files of
+  each build were compiled.
+
+The table below is the last complete run, made on the RTL of the previous
+release with that release's tests, before the non-inclusive home pass, the
+held completion pass, the I/O read limit and the split of the tracker, the
+tag pipeline and the slice pipe. ``tb_apb_regs`` failed in Verilator in that
+run, so the register block is measured there by the top-level tests alone.
+The data of ``tb_data_array`` comes from a rebuild after its RAM flip case
+was added.
 
 ===============================  =================  =================  ========
 Unit                             Lines              Branches           Excluded
@@ -130,29 +169,15 @@ Unit                             Lines              Branches           Excluded
 total                            3097/3112 (99.5%)  1191/1196 (99.6%)  129
 ===============================  =================  =================  ========
 
-Every file with points is above 90% in lines and in branches. The misses
-that remain are these.
-
-- ``hyl_presence`` line 59, ``hyl_maint_walker`` lines 239 and 240 and
-  ``hyl_io_write`` lines 492 and 493 are ``default`` arms of case
-  statements. They are not excluded, because nobody has yet checked that
-  every one of those cases is full.
-- ``hyl_filter_actions`` lines 263 to 267: a maintenance pass in the
-  non-inclusive build that is not its line's head, or that meets a locked LLC
-  way or filter way.
-- ``hyl_filter_actions`` lines 489 to 491: an Upgrade in the non-inclusive
-  build answered with Comp on this grant path.
-- ``hyl_filter_actions`` lines 613 and 614: an I/O write to a line with other
-  filter holders that finds neither a hit nor a victim way.
-- One branch of ``hyl_victim_writer``.
-
-The builds took 14 minutes for each ``tb_top`` front end and about as long
-again for its C++, on a machine whose load average stayed between 35 and 75.
-The 157 tests took 12.5 minutes on four jobs, with a peak of 0.8 GiB for all
-runs together. The largest single process was the ``-O0`` compile of
-``tb_top``'s own class at 5.3 GB. The build steps of this run were partly
-made by hand while the script was being changed, so the first full
-``make coverage`` of the committed script will give the run time of record.
+Every file with points was above 90% in lines and in branches. Of the
+misses of that run, the ``default`` arms of ``hyl_presence``,
+``hyl_maint_walker`` and ``hyl_io_write`` are now excluded. The others were
+``hyl_filter_actions`` code of the non-inclusive build (a maintenance pass
+that is not its line's head or meets a locked way, an Upgrade answered with
+Comp, and an I/O write to a line with other filter holders that finds
+neither a hit nor a victim way) and one branch of ``hyl_victim_writer``.
+``t_cover_noninc`` was written for the ``hyl_filter_actions`` cases and for
+``c_park_snpq`` after that run.
 
 Cover points
 ------------
@@ -194,8 +219,8 @@ entries no longer park on the memory read limit: reads wait in the tracker's
 read queue. ``c_wake_race_mask_write`` now counts real retries, and
 ``c_mask_write_while_parked`` is replaced by ``c_mask_write_all_locked``.
 
-The counts below are summed over the eight slices and the passing runs of
-each build.
+The counts below are from the last complete run (previous release RTL),
+summed over the eight slices and the passing runs of each build.
 
 ===========================  ===========================================================  ======  ======
 Cover point                  Meaning                                                      inc     noninc
@@ -248,10 +273,8 @@ Cover point                  Meaning                                            
 ``c_read_after_write_wait``  Read of a line issued after its pending write's response     295     402
 ===========================  ===========================================================  ======  ======
 
-45 of the 46 cover points were hit. ``c_park_snpq`` was missed, because no
-run fills the snoop job queue while a further pass needs it. A burst of
-ReadUnique requests from several cores to lines that many cores hold shared,
-all mapping to one slice, would need more snoop jobs at once than the queue
-holds. The next pass that needs a snoop job must then park and wake when
-room frees, and every request must still complete with the grant of the
-transaction table.
+45 of the 46 cover points were hit in that run. ``c_park_snpq`` was missed,
+because no run filled the snoop job queue while a further pass needed it.
+``t_cover_noninc`` now holds the snoops of cores 0 to 3 while cores 4 to 7
+send ReadUnique requests to 64 lines of one slice that those cores share, so
+the next pass that needs a snoop job must park until room frees.
