@@ -110,8 +110,9 @@ yet. What it measured is this.
   eight slices into the testbench's class, so all of it matches the ``-O0``
   rule. The largest file (53 MB) took 5.8 GB to compile, and the second
   build's copy of it was paused twice so that the two did not run the
-  machine out of memory. After 35 minutes of C++ about half of the files of
-  each build were compiled.
+  machine out of memory. After 35 minutes of C++, 109 of the 207 files of
+  the inclusive build and 93 of the 235 of the other were compiled, at about
+  40% of a core per compile.
 
 The table below is the last complete run, made on the RTL of the previous
 release with that release's tests, before the non-inclusive home pass, the
