@@ -103,12 +103,12 @@ yet. What it measured is this.
   simulator with seed 1. The I/O bench's held-R phase now sends one aligned
   line per burst, because longer bursts fill the read ring before the burst
   limit. With that change it passes in Verilator with seeds 1 to 4 and gives
-  every ``io/`` file 100% of its lines and branches on its own.
+  every ``io/`` file with points 100% of its lines and branches on its own.
 - The seven passing unit tests alone give ``hyl_repl``, ``hyl_data_array``,
   ``hyl_data_buffer``, ``hyl_maint_walker`` (with its two excluded lines),
   ``hyl_snoop_filter``, ``hyl_mem_handler`` and ``hyl_axi_mem_port`` 100%
   of their lines and branches, and ``hyl_apb_regs`` 163 of 184 lines (88.6%)
-  and 83 of 100 branches (83.0%). The top-level tests reach the rest.
+  and 83 of 100 branches (83.0%), before the top-level tests add theirs.
 - The ``tb_top`` builds waited nine minutes for 13 GiB. Their front ends took
   25 minutes and 1.9 GB each, and wrote 406 MB (inclusive) and 473 MB
   (non-inclusive) of C++ in about 210 and 240 files. Verilator flattens the
