@@ -273,8 +273,8 @@ reason.
   because a walk by sets makes 16,384 or 28,672 visits a slice. With the
   new queue and read-data tests, the test command took 31 minutes on eight
   cores here, beside other jobs, against the 30 minutes it aims at.
-- After the split, `hyl_tracker.v` (about 1,000 lines), `hyl_tag_pipe.v`
-  (850), `hyl_slice.v` (720) and `hyl_slice_pipe.v` (630) are still over
+- After the split, hyl_tracker.v (about 1,000 lines), hyl_tag_pipe.v
+  (850), hyl_slice.v (720) and hyl_slice_pipe.v (630) are still over
   600 lines, mostly port lists, wire declarations and instance connections.
   The tracker's logic is about 500 lines.
 - Within one slice, complete lines for the same destination are sent lowest
@@ -292,17 +292,17 @@ reason.
   way but no writeback buffer entry leaves the set queue to wait for the
   buffer and may lose the way to the next waiter, and a non-inclusive
   WriteBack's fill pass does not check for set waiters
-  (`t_order_writeback_fill` passes in both builds, so its timing did not
-  meet that case). The other `t_order_*` tests pass in both builds. No test
+  (t_order_writeback_fill passes in both builds, so its timing did not
+  meet that case). The other t_order_* tests pass in both builds. No test
   shows a retirement past the bound.
 - One mutant row was removed because its line is gone (the drawn response
   id of the tracker's response sender).
 - Faults tried while drawing rows that no test catches and that were left
   out of the table: clearing the decide stage's set-wait flag
-  (`hyl_tag_lookup`) survives `tb_tracker`, `t_same_set_arrivals`,
-  `t_set_storm` and `t_order_set_ways` in both builds, and a wrong bank bit
-  in the arbiter's grant survives `tb_tracker`, `t_smoke` and
-  `t_uniform_hits`. Whether either is equivalent is not known. Two faults of
+  (hyl_tag_lookup) survives tb_tracker, t_same_set_arrivals,
+  t_set_storm and t_order_set_ways in both builds, and a wrong bank bit
+  in the arbiter's grant survives tb_tracker, t_smoke and
+  t_uniform_hits. Whether either is equivalent is not known. Two faults of
   the read-data match were shown by argument, by the match's proofs run on
   the faulty copy and by a random run to change nothing at its ports.
 - The tracker's unit test prints its pass line even when a bound checker's
