@@ -302,6 +302,7 @@ module hyl_fabric_chk #(
   generate
     for (genvar d = 0; d < NA; d++) begin : g_match_dest
       logic [NS-1:0] go_here;
+      logic [NS-1:0] previous_go;
       logic [DDAT_LATENCY+1:0] go_history;
 
       // Bit j holds the match of j + 1 cycles ago
@@ -310,6 +311,17 @@ module hyl_fabric_chk #(
           go_history <= '0;
         end else begin
           go_history <= {go_history[DDAT_LATENCY:0], |go_here};
+        end
+      end
+
+      // The go of the cycle before is kept in a flop for a_no_stale_grant,
+      // because Verilator 5.052 evaluates |=> on go_here[s] with the
+      // go_here of g_match_dest[0] in every destination.
+      always_ff @(posedge clk) begin
+        if (rst) begin
+          previous_go <= '0;
+        end else begin
+          previous_go <= go_here;
         end
       end
 
@@ -331,7 +343,7 @@ module hyl_fabric_chk #(
 
         // In the cycle of a go the slice may still ask for the line it takes
         a_no_stale_grant :
-        assert property (@(posedge clk) disable iff (rst) go_here[s] |=> !ddat_grant[s*NA+d])
+        assert property (@(posedge clk) disable iff (rst) previous_go[s] |-> !ddat_grant[s*NA+d])
         else $error("fabric: slice %0d granted to agent %0d on the request its go took", s, d);
 
         a_no_stale_go :
