@@ -275,16 +275,37 @@ module tb_tracker;
     if (s_udat_valid && s_udat_ready) void'(udat_queue.pop_front());
   end
 
+  logic req_head_valid;
+  logic [`HYL_AGENT_W+`HYL_REQ_W-1:0] req_head;
+  logic ursp_head_valid;
+  logic [`HYL_AGENT_W+`HYL_URSP_W-1:0] ursp_head;
+  logic srsp_head_valid;
+  logic [`HYL_AGENT_W+`HYL_SRSP_W-1:0] srsp_head;
+  logic udat_head_valid;
+  logic [`HYL_AGENT_W+`HYL_UDAT_W-1:0] udat_head;
+
   always_comb begin
-    s_req_valid  = req_queue.size() > 0;
-    s_req_flit   = s_req_valid ? req_queue[0] : '0;
-    s_ursp_valid = ursp_queue.size() > 0;
-    s_ursp_flit  = s_ursp_valid ? ursp_queue[0] : '0;
-    s_srsp_valid = (srsp_queue.size() > 0) && response_open;
-    s_srsp_flit  = s_srsp_valid ? srsp_queue[0] : '0;
-    s_udat_valid = udat_queue.size() > 0;
-    s_udat_flit  = s_udat_valid ? udat_queue[0] : '0;
+    req_head_valid  = req_queue.size() > 0;
+    req_head        = req_head_valid ? req_queue[0] : '0;
+    ursp_head_valid = ursp_queue.size() > 0;
+    ursp_head       = ursp_head_valid ? ursp_queue[0] : '0;
+    srsp_head_valid = (srsp_queue.size() > 0) && response_open;
+    srsp_head       = srsp_head_valid ? srsp_queue[0] : '0;
+    udat_head_valid = udat_queue.size() > 0;
+    udat_head       = udat_head_valid ? udat_queue[0] : '0;
   end
+
+  // The cores, the snoop answers and the pops change the queues at the rising
+  // edge, so the heads reach the ports one time unit later. Otherwise the
+  // slice's flops could take a flit in the same edge that queued it.
+  assign #1 s_req_valid = req_head_valid;
+  assign #1 s_req_flit = req_head;
+  assign #1 s_ursp_valid = ursp_head_valid;
+  assign #1 s_ursp_flit = ursp_head;
+  assign #1 s_srsp_valid = srsp_head_valid;
+  assign #1 s_srsp_flit = srsp_head;
+  assign #1 s_udat_valid = udat_head_valid;
+  assign #1 s_udat_flit = udat_head;
 
   always @(posedge clk) begin
     m_snp_ready  <= $urandom_range(0, 3) != 0;
