@@ -90,9 +90,11 @@ commit ``92d7683`` with the script of commit ``886a662``. It chose all 194
 tests: the ten unit tests and the 184 runs of ``dv/tests/tests.list`` (75
 tests in both builds), since the README lists no test under Known issues.
 The machine was shared with a layout run and a regression, at a load average
-between 35 and 80. The run had not reached the top-level tests when this
-section was written, so this RTL has no line, branch or cover point figures
-yet. What it measured is this.
+between 35 and 80. It ended while the two ``tb_top`` builds were still
+compiling, about 80 minutes after it started, because its process was
+stopped, and it was not started again for lack of time. This RTL therefore
+has no line, branch or cover point figures. What the run measured before it
+ended is this.
 
 - The unit builds took 1.9 to 5.6 minutes each, and 11.6 for ``tb_fabric``.
 - Seven of the ten unit tests passed. ``tb_fabric`` stopped at its checker's
@@ -100,7 +102,13 @@ yet. What it measured is this.
   took, at 2965 ns), ``tb_tracker`` at its beat check (entry 32 noted beat 0
   that the slice did not take, cycle 124), and ``tb_io_bridge`` found 14
   read bursts waiting at most where it expects 16. All three pass in the
-  simulator with seed 1. The I/O bench's held-R phase now sends one aligned
+  simulator with seed 1. The fabric failure came from Verilator, which
+  evaluated the ``|=>`` of that assertion with the first generate copy of
+  its antecedent for every destination, so the checker now keeps its own
+  flop of each destination's previous go. The tracker failure was a race in
+  the bench, whose upstream ports followed its queues in the same edge, and
+  the bench now drives them one time unit later. Both pass in Verilator and
+  in the simulator with seed 1. The I/O bench's held-R phase now sends one aligned
   line per burst, because longer bursts fill the read ring before the burst
   limit. With that change it passes in Verilator with seeds 1 to 4 and gives
   every ``io/`` file with points 100% of its lines and branches on its own.
