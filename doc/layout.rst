@@ -95,36 +95,36 @@ from ``signoff.txt``.
 Results
 -------
 
-Measured by ``make pnr PNR_BUILD=inc`` (three cores) and
-``make pnr PNR_BUILD=noninc`` (two cores) on the release RTL:
+Measured by ``make pnr-all`` on the current RTL, both builds one after the
+other, on a machine shared with the coverage run, the gate-level test and
+the test suite (load average 30 to 65 on eight cores):
 
 ====================================  ==================  =====================
 Figure                                Inclusive           Non-inclusive
 ====================================  ==================  =====================
-Cells after layout                    192,633             264,047
+Cells after layout                    202,625             274,139
 Macros                                40                  40
-Cell area (um\ :sup:`2`)              42,843              52,555
+Cell area (um\ :sup:`2`)              43,942              53,663
 Setup at WC: WNS, TNS (ps)            0, 0                0, 0
-Setup at WC: worst slack (ps)         +135.1              +66.7
-Hold at WC: worst slack (ps)          +4.2                +30.1
-Setup at BC: worst slack (ps)         +917.5              +874.2
-Hold at BC: worst slack (ps)          +0.7                +7.7
-Signal nets                           196,571             267,987
+Setup at WC: worst slack (ps)         +88.6               +79.0
+Hold at WC: worst slack (ps)          +14.3               +34.5
+Setup at BC: worst slack (ps)         +879.0              +847.8
+Hold at BC: worst slack (ps)          +2.9                +15.0
+Signal nets                           206,527             278,051
 Unrouted nets                         0                   0
 Design rule violations                0                   0
 Equivalence, routed netlist and RTL   Equivalent          Equivalent
 Reset from X, synthesized netlist     Outputs known       Outputs known
 Reset from X, routed netlist          Outputs known       Outputs known
-Run time of ``make pnr``              9 minutes           20 minutes
+Run time of ``make pnr``              80 minutes          73 minutes
 ====================================  ==================  =====================
 
-Both builds pass every check. The run on the RTL before this release, with
-the same flow, missed WC setup by 36.2 ps in the non-inclusive build, from
-the input ``s_req_valid`` to the state of a tracker entry through the search
-for the first free entry. The tracker now keeps that choice one-hot from
-registered state, so the request valid meets one gate in front of each
-entry, and the path no longer fails. The non-inclusive run shared the
-machine with the CI test suite.
+Both builds pass every check. The inclusive setup slack fell from +135.1 ps
+on the release RTL to +88.6 ps, and the non-inclusive one rose from +66.7
+ps to +79.0 ps. In both builds the worst endpoint at the start of timing
+repair was ``s2_allowed_reg`` of the tag lookup stage, at about -560 ps,
+and repair closed it. The run
+times are long because the machine was shared.
 
 Hold was the larger repair, with the hold buffers of the table above nearly
 all on input paths. The port delays count from the clock at the pin, while
@@ -259,10 +259,6 @@ worst path at +41.9 ps (inclusive) and +12.8 ps (non-inclusive).
 What was not run
 ----------------
 
-* ``make gate-test`` and ``make pnr`` were not run on the current RTL. Their
-  figures in the README come from the RTL before the release's last fixes
-  (the held completion pass, the I/O read limit and the non-inclusive home
-  pass), and so before the timing restructure.
 * The snoop filter's columns are flops at ``SET_W = 5``, so no layout run
   places the filter's macros of the full size.
 * Only slice 0 is laid out. The other slices differ in ``SLICE_ID`` alone.
