@@ -379,14 +379,15 @@ listed in the models document.
        memory handler's free writeback entries through the bind. The
        register block's unit test drives its bus race-free, so it runs in
        Verilator, and ``t_cover_noninc`` reaches the snoop-queue park.
-     - ``make coverage`` (not completed on the release RTL, README known
-       issues)
+     - ``make coverage`` (not completed on the release RTL or on the
+       current one, README known issues)
    * - 39
      - The random regression had not been run on the final RTL.
      - check that cannot run
      - ``make regress`` runs three random tests on 50 seeds of 100,000
        cycles in both builds.
-     - ``make regress`` (all 300 runs pass on the release RTL)
+     - ``make regress`` (all 300 runs pass on the release RTL, and the 55
+       runs made on the current RTL pass)
    * - 40
      - The full design missed 2.5 ns by 311 and 266 ps after fan-out repair.
        The tracker put a 40-way line compare, an encoder and a second

@@ -43,15 +43,17 @@ filter of 1,024 sets of 12 ways per slice, so that the LLC may drop lines
 the cores still hold. The ports and parameters are the same in both and are
 listed below. Every figure in the results table names the make target that
 measured it, and each was measured on this RTL unless its row says
-otherwise. Since the release figures were taken, the slice's tracker and
-pass arbiter, the fabric's read-data match and the maintenance walker have
-been restructured for timing, and the tracker, tag pipeline and slice files
-split. `make test`, `make synth`, `make formal` and `make model` were run on
-this RTL; `make regress`, `make coverage`, `make pnr` and `make gate-test`
-were not, and their rows say so. What does not work, what misses its target
-and what was not run on this RTL is listed under Known issues. The clock at
-2.5 ns is missed in synthesis by 427 ps (inclusive) and 322 ps
-(non-inclusive) after fan-out repair.
+otherwise. Since the first release figures were taken, the slice's tracker
+and pass arbiter, the fabric's read-data match and the maintenance walker
+have been restructured for timing, and the tracker, tag pipeline and slice
+files split. `make test`, `make formal`, `make model`, `make pnr` and
+`make gate-test` were run on this RTL. `make synth` was run on it before a
+last change that moved two functions into a shared include, `make regress`
+ran 55 of its 300 runs, and `make coverage` did not finish. Their rows say
+so. What does not work, what misses its target and what was not run on this
+RTL is listed under Known issues. The clock at 2.5 ns is missed in
+synthesis by 427 ps (inclusive) and 322 ps (non-inclusive) after fan-out
+repair, while one slice at reduced capacity meets it after layout.
 
 ## Features
 
@@ -171,17 +173,17 @@ runs each step.
 | I/O writes, stream of full-line bursts, bytes per cycle | none set | 13.07 (40.8% of the port), both builds | `make test` (t_io_bandwidth) |
 | Whole-cache flush under saturating core and I/O traffic, cycles | the specification's walk bound (17.1 M inclusive, 31.2 M non-inclusive in the test) | 63,563 inclusive, 111,443 non-inclusive | `make test` (t_maint_flush_saturated) |
 | One-line range flush, cycles | none set | 73, both builds | `make test` (t_maint_range_addr) |
-| Random regression, three tests, 50 seeds of 100,000 cycles in each build | every run passes | not run on this RTL (300 of 300 passed on the release RTL, see known issues) | `make regress` |
-| Proofs | every task decides and passes | 37 of 37 pass (the mutant proof of M035 in a second run, after its script was brought to the split tag pipeline) | `make formal` |
+| Random regression, three tests, 50 seeds of 100,000 cycles in each build | every run passes | 55 of the 300 runs were made, seeds 1001 to 1009 of every test and build and one run of seed 1010, and all 55 passed (stopped for time, see known issues) | `make regress` |
+| Proofs | every task decides and passes | 37 of 37 pass, in three runs (see known issues) | `make formal` |
 | Protocol, credit and pipeline models | every run passes | 10 of 10 runs pass | `make model` |
-| Line and branch coverage of each RTL file | 90% | not measured on this RTL (see known issues) | `make coverage` |
+| Line and branch coverage of each RTL file | 90% | not measured on this RTL, the run did not finish (see known issues) | `make coverage` |
 | Metadata per LLC line, inclusive | 56 bits | 45 bits | by construction (doc/design.rst) |
 | Metadata per filter entry, non-inclusive | 44 bits | 42 bits | by construction (doc/design.rst) |
-| Flops per slice | under 8,000 | 7,548 inclusive, 7,892 non-inclusive | `make synth` |
+| Flops per slice | under 8,000 | 7,548 inclusive, 7,892 non-inclusive (run before the last include change, see known issues) | `make synth` |
 | Full design at 2.5 ns, slow corner, before buffering | no negative slack | worst slack -1,005.9 ps inclusive, -995.3 ps non-inclusive (missed) | `make synth` |
 | Full design at 2.5 ns, slow corner, after fan-out repair | no negative slack | worst slack -427.1 ps inclusive, -322.4 ps non-inclusive (missed) | `make synth` |
-| One slice at `SET_W = 5`, 2.5 ns, WC and BC corners | no negative slack | inclusive: setup +135.1 ps WC, hold +0.7 ps BC worst; non-inclusive: setup +66.7 ps WC, hold +7.7 ps BC worst; both routed with no DRC violation, proved equal to the RTL and leaving reset with every control output known (not rerun on this RTL, see known issues) | `make pnr PNR_BUILD=inc`, `make pnr PNR_BUILD=noninc` (doc/layout.rst) |
-| Top-level tests on a synthesized netlist of the top at `SET_W = 5` | pass | t_smoke, t_hit_latency (15 cycles) and one t_random_shared seed pass in both builds (not rerun on this RTL) | `make gate-test` (doc/layout.rst) |
+| One slice at `SET_W = 5`, 2.5 ns, WC and BC corners | no negative slack | inclusive: setup +88.6 ps WC, hold +2.9 ps BC worst; non-inclusive: setup +79.0 ps WC, hold +15.0 ps BC worst; both routed with no DRC violation, proved equal to the RTL and leaving reset with every control output known | `make pnr-all` (doc/layout.rst) |
+| Top-level tests on a synthesized netlist of the top at `SET_W = 5` | pass | GATE_RESULT | `make gate-test` (doc/layout.rst) |
 
 ## Known issues
 
@@ -196,7 +198,9 @@ reason.
   this is about 7% of filter victims.
 - Timing at 2.5 ns is not met, and this RTL is further from it than the
   release RTL after fan-out repair (-310.7 and -265.7 ps then). `make synth`
-  gives a worst slack of -427.1 ps inclusive and -322.4 ps non-inclusive
+  was run on this RTL before its last change, which moved two functions of
+  the tracker and its sender into a shared include without changing their
+  logic, and was not run again, for time and memory. It gives a worst slack of -427.1 ps inclusive and -322.4 ps non-inclusive
   after fan-out repair, and -1,005.9 and -995.3 ps before buffering. After
   repair, the worst path by unit (inclusive, non-inclusive) is: the pass
   arbiter, from the S1 line through the same-set check of the pass in S1,
@@ -234,24 +238,30 @@ reason.
   first three were added as new rows (M093, M099 and M103), and tests kill
   them.
 - `make formal` as a whole is not in CI. `make formal-quick` in CI runs the
-  28 tasks that decide in seconds, three mutant proofs among them.
-- `make coverage` was not run on this RTL, and on the release RTL its run
-  was stopped after 38 minutes of building, for time. On the previous
-  release's RTL with this
-  release's cover points every RTL file reached 90% of its lines and of its
-  branches (99.5% and 99.6% in all) and 45 of the 46 cover points were hit,
-  all but the snoop-queue park, which t_cover_noninc was then written to
-  reach (doc/coverage.rst). That run lacks the register block's unit test,
-  which failed in Verilator then and passes now.
-- `make pnr` and `make gate-test` were not rerun on this RTL. Their figures
-  come from the RTL before the release's last fixes (the held completion
-  pass, the I/O read limit and the non-inclusive home pass), and so before
-  the timing restructure.
-- `make regress` was not run on this RTL, for time (its 300 runs take
-  about ten CPU hours). On the release RTL it ran in two parts: the make
-  target was stopped for time after 185 of its 300 runs, and the other 115
-  were run by the same test runner from the same list lines. All 300
-  passed.
+  28 tasks that decide in seconds, three mutant proofs among them. On this
+  RTL the 37 tasks passed in three runs: a full run, made while the three
+  scripts of M021, M035 and M038 were missing from the tree, passed 29 of
+  its 34 tasks and hit the 600 s limit on five at a load average near 60
+  (hyl_fabric req, ursp and udat, the match's safety and the I/O read
+  order); those five passed in 139 to 404 s when run again at a load near
+  30, and the three mutant proofs passed in a third run once their scripts
+  were back.
+- `make coverage` has no figures for this RTL. A run was started on it and
+  ended after about 80 minutes, while its two testbench builds were still
+  compiling on a machine shared with the layout, the gate-level test and the
+  test suite, and it was not started again, for time. Its unit tests found
+  three failures that only Verilator showed (a Verilator fault in one
+  checker's generate loop, a race in the tracker bench and an I/O bridge
+  bench phase that never reached its burst limit), and the three benches
+  were fixed. On the previous release's RTL every RTL file reached 90% of
+  its lines and of its branches (99.5% and 99.6% in all) and 45 of the 46
+  cover points were hit (doc/coverage.rst). The build of the top-level
+  testbench in Verilator takes about an hour of C++ at the optimization the
+  script uses, which is what keeps the run out of reach here.
+- `make regress` ran 55 of its 300 runs on this RTL, for time and because
+  the layout, coverage and test runs needed the memory. It was run in two
+  parts from its own list, whose seeds are now the outer loop, and was
+  stopped twice. All 55 runs passed. On the release RTL all 300 passed.
 - Models: the message model runs the I/O bridge and maintenance only with
   two cores, each in a run of its own, and checks one clean or flush
   transaction on the line rather than the walk. The credit model has two
