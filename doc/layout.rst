@@ -165,19 +165,21 @@ a define that only this target gives. Product synthesis never sees it. The
 testbench's wait for the end of initialization follows its ``SET_W``
 parameter, which the target sets to the netlist's 32 sets.
 
-``make gate-test`` on the release RTL gave these results:
+``make gate-test`` on the current RTL gave these results, on a machine
+shared with the layout and the test suite:
 
 ================================  =====================  ======================
 Figure                            Inclusive              Non-inclusive
 ================================  =====================  ======================
-Cells of the top after synthesis  1,405,677              1,896,149
-Flops of the top                  313,100                422,884
-Synthesis CPU time, peak memory   297 s, 4.4 GB          418 s, 5.1 GB
-``t_smoke`` (seed 1)              passed, 9 s            passed, 9 s
-``t_hit_latency`` (seed 1)        passed, 13 s, 15       passed, 20 s, 15
+Cells of the top after synthesis  1,432,535              1,920,859
+Flops of the top                  313,459                423,243
+Synthesis CPU time, peak memory   576 s, 4.4 GB          947 s, 5.4 GB
+``t_smoke`` (seed 1)              passed, 186 s          passed, 49 s
+``t_hit_latency`` (seed 1)        passed, 305 s, 15      passed, 141 s, 15
                                   cycles                 cycles
-``t_random_shared``               seed 21: passed, 47 s  seed 22: passed, 78 s
-Commits checked by the model      1,385                  1,353
+``t_random_shared``               seed 21: passed, 357   seed 22: passed, 252
+                                  s                      s
+Commits checked by the model      1,387                  1,381
 ================================  =====================  ======================
 
 The target is outside CI, because its two builds take about 17 minutes on a

@@ -183,7 +183,7 @@ runs each step.
 | Full design at 2.5 ns, slow corner, before buffering | no negative slack | worst slack -1,005.9 ps inclusive, -995.3 ps non-inclusive (missed) | `make synth` |
 | Full design at 2.5 ns, slow corner, after fan-out repair | no negative slack | worst slack -427.1 ps inclusive, -322.4 ps non-inclusive (missed) | `make synth` |
 | One slice at `SET_W = 5`, 2.5 ns, WC and BC corners | no negative slack | inclusive: setup +88.6 ps WC, hold +2.9 ps BC worst; non-inclusive: setup +79.0 ps WC, hold +15.0 ps BC worst; both routed with no DRC violation, proved equal to the RTL and leaving reset with every control output known | `make pnr-all` (doc/layout.rst) |
-| Top-level tests on a synthesized netlist of the top at `SET_W = 5` | pass | GATE_RESULT | `make gate-test` (doc/layout.rst) |
+| Top-level tests on a synthesized netlist of the top at `SET_W = 5` | pass | t_smoke, t_hit_latency (15 cycles) and one t_random_shared seed pass in both builds | `make gate-test` (doc/layout.rst) |
 
 ## Known issues
 
@@ -280,9 +280,20 @@ reason.
   line with filter holders takes one more pass than it needs, and I/O fill
   and commit passes sometimes reserve a data bank they do not use.
 - The whole-cache flush and threshold tests run one to seven minutes each,
-  because a walk by sets makes 16,384 or 28,672 visits a slice. With the
-  new queue and read-data tests, the test command took 31 minutes on eight
-  cores here, beside other jobs, against the 30 minutes it aims at.
+  because a walk by sets makes 16,384 or 28,672 visits a slice. The test
+  command now runs 205 tests and 96 mutant rows, against 195 and 48 when
+  it last took 29 minutes, so it is expected to miss the 30 minutes it aims
+  at on eight cores. Its time on a free machine was not measured. Its one
+  run here shared the machine with the layout, the gate-level test and the
+  coverage builds at a load average of 60 to 75: lint and the tests took 59
+  minutes, every test passed but t_maint_flush_saturated/noninc, which
+  reached the 600 s limit, and the run stopped there. That test passed in
+  386 s when run again on the quieter machine. On the final tree lint,
+  elab and formal-quick (28 of 28) passed, every mutant row ran (91 killed,
+  and the five proved rows survived as equivalent), and the tests
+  changed since that run passed: tb_tracker, tb_fabric, tb_io_bridge, and
+  t_smoke, t_random_shared, t_ddat_hotspot and t_ddat_mixed for the changed
+  fabric checker.
 - After the split, hyl_tracker.v (about 1,000 lines), hyl_tag_pipe.v
   (850), hyl_slice.v (720) and hyl_slice_pipe.v (630) are still over
   600 lines, mostly port lists, wire declarations and instance connections.
