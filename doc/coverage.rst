@@ -29,7 +29,9 @@ benches are built with line coverage off (a Verilator control file written
 into the build folder). This leaves every RTL and cover point in place and
 takes the testbench's counters out of ``tb_top``. Verilator writes the C++
 and exits before ``make`` compiles it, because a build that Verilator runs
-itself keeps the front end's 2 GB of ``tb_top`` resident to the end.
+itself keeps the front end's 2 GB of ``tb_top`` resident to the end. That
+split was tried on ``tb_repl`` alone. The run on the current RTL built
+``tb_top`` the older way, with Verilator running the compile.
 
 The unit benches are built and run first, one job each. The two ``tb_top``
 builds then share the jobs, and they start only when 6.5 GiB per build is
