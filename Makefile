@@ -3,7 +3,9 @@
 BUILD_DIR ?= build
 FLOW_HOME ?= /opt/orfs/flow
 JOBS ?= $(shell nproc)
-TEST_TIMEOUT ?= 600
+# A wall-clock limit on each build and run, far above the longest test with
+# every core busy; a hang is caught first by the testbench's cycle watchdog
+TEST_TIMEOUT ?= 1800
 # A subset while working: make test TESTS="t_smoke tb_tracker"
 TESTS ?=
 VERILATOR_JOBS ?= 2
@@ -78,7 +80,7 @@ $(addprefix elab-,$(BUILDS)): elab-%: $(FILELIST) $(MACRO_STUBS)
 test: $(BUILD_DIR)/test_ref
 	$(BUILD_DIR)/test_ref
 	python3 dv/run_tests.py --build-dir $(BUILD_DIR)/test --jobs $(JOBS) \
-		--timeout $(TEST_TIMEOUT) $(addprefix --only ,$(TESTS))
+		--timeout $(TEST_TIMEOUT) --order dv/tests/durations.txt $(addprefix --only ,$(TESTS))
 
 REF_SOURCES := dv/model/hyl_ref.c dv/model/hyl_ref_maint.c
 
@@ -215,7 +217,7 @@ $(addprefix gate-test-,$(BUILDS)): gate-test-%: $(FILELIST) $(SDC) dv/gate/gate_
 
 mutants: dv/mutants/mutants.tsv
 	python3 dv/mutants/run.py --table $< --units "$(MUTANT_UNITS)" --ids "$(MUTANT_IDS)" \
-		--build-dir $(BUILD_DIR)/mutants --jobs $(JOBS)
+		--build-dir $(BUILD_DIR)/mutants --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
 
 # Two of its builds at once take about 11 GB (doc/coverage.rst)
 COVERAGE_JOBS ?= 4

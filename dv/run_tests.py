@@ -178,6 +178,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=600, help="seconds per build or run")
     parser.add_argument("--only", action="append", help="run only these tests")
     parser.add_argument("--list", type=Path, help="run this list instead of dv/tests/tests.list")
+    parser.add_argument("--order", type=Path,
+                        help="run times of an earlier run (durations.txt), to start the longest first")
     args = parser.parse_args()
     root = args.root.resolve()
     logdir = args.build_dir.resolve()
@@ -196,12 +198,27 @@ def main():
         keys.setdefault(key, test)
         test["key"] = key
     print(f"{len(tests)} tests, {len(keys)} builds, {args.jobs} jobs, logs in {logdir}", flush=True)
+
+    # Longest first, so that no long test starts last; a test the file does
+    # not name counts as the longest
+    earlier = {}
+    if args.order and args.order.exists():
+        for line in args.order.read_text().splitlines():
+            words = line.split("#", 1)[0].split()
+            if len(words) == 2:
+                earlier[words[0]] = float(words[1])
     with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs)) as pool:
         built = dict(zip(keys, pool.map(
             lambda k: build(k, keys[k], root, logdir, args.timeout), keys)))
-        runnable = [t for t in tests if built[t["key"]]]
+        runnable = sorted((t for t in tests if built[t["key"]]),
+                          key=lambda t: -earlier.get(t["name"], float("inf")))
         results = dict(zip((t["name"] for t in runnable), pool.map(
             lambda t: run(t, t["key"], root, logdir, args.timeout), runnable)))
+
+    with open(logdir / "durations.txt", "w") as durations:
+        durations.write("# Run time in seconds of each test of the last run, written by dv/run_tests.py\n")
+        for name, (_, seconds, _) in sorted(results.items(), key=lambda item: -item[1][1]):
+            durations.write(f"{name} {seconds:.1f}\n")
 
     passed = failed = 0
     known_failures, known_passes, measures = [], [], []

@@ -6,6 +6,7 @@ import concurrent.futures
 import csv
 import shutil
 import sys
+import time
 from pathlib import Path
 
 sys.dont_write_bytecode = True
@@ -74,21 +75,29 @@ def main():
         print(f"no mutant rows for units '{args.units}' or ids '{args.ids}'")
         return 1
 
-    # Every test must pass unmutated, and sets the time-out of its mutants
-    tests, baseline = {}, {}
-    for name in sorted({row["test"] for row in rows}):
-        tests[name] = find_test(root, name)
+    # Every test must pass unmutated. The baselines run side by side, and the
+    # rows of the slowest tests start first.
+    names = sorted({row["test"] for row in rows})
+    tests = {name: find_test(root, name) for name in names}
+
+    def unmutated(name):
         if tests[name] is None:
-            baseline[name] = "missing"
-            continue
-        print(f"baseline {name} ...", flush=True)
+            return "missing", 0.0
+        begin = time.monotonic()
         outcome = attempt(root, workdir / "baseline" / name.replace("/", "_"), tests[name], args.timeout)
-        baseline[name] = "pass" if outcome == "survived" else outcome
+        outcome = "pass" if outcome == "survived" else outcome
+        seconds = time.monotonic() - begin
+        print(f"baseline {name}: {outcome} in {seconds:.0f} s", flush=True)
+        return outcome, seconds
+
+    with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs)) as pool:
+        baseline = dict(zip(names, pool.map(unmutated, names)))
+    rows.sort(key=lambda row: -baseline[row["test"]][1])
 
     def one(row):
         name = row["test"]
-        if baseline[name] != "pass":
-            return row, f"test {baseline[name]} unmutated", None
+        if baseline[name][0] != "pass":
+            return row, f"test {baseline[name][0]} unmutated", None
         copy = workdir / row["id"]
         number = mutate(row, root, copy / "tree")
         if number is None:
@@ -101,7 +110,7 @@ def main():
     failed = 0
     counts = {}
     with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs)) as pool:
-        results = list(pool.map(one, rows))
+        results = sorted(pool.map(one, rows), key=lambda result: result[0]["id"])
     with open(workdir / "report.tsv", "w") as report:
         for row, outcome, number in results:
             excused = outcome == "survived" and (
