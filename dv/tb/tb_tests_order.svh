@@ -8,6 +8,7 @@
   // Memory reads and writes in handshake order, and every retirement
 
   longint order_reads  [$];
+  longint order_read_cycles [$];
   longint order_writes [$];
   longint order_write_cycles [$];
 
@@ -24,8 +25,10 @@
   always @(posedge clk) begin
     if (!rst) begin
       for (int p = 0; p < PORTS; p++) begin
-        if (mem_arvalid[p] && mem_arready[p])
+        if (mem_arvalid[p] && mem_arready[p]) begin
           order_reads.push_back(longint'(mem_araddr[p*`HYL_PA_W+6+:`HYL_LINE_W]));
+          order_read_cycles.push_back(cycle);
+        end
         if (mem_awvalid[p] && mem_awready[p]) begin
           order_writes.push_back(longint'(mem_awaddr[p*`HYL_PA_W+6+:`HYL_LINE_W]));
           order_write_cycles.push_back(cycle);
@@ -703,3 +706,260 @@
     queue_watch_on = 1'b0;
     print_stats();
   endtask
+
+  // Cycle of a line's first memory read or commit from a start index, or -1
+
+  function automatic longint order_read_at(longint line, int first);
+    int at;
+    at = order_position(order_reads, line, first);
+    return (at < 0) ? -1 : order_read_cycles[at];
+  endfunction
+
+  function automatic longint order_commit_at(longint line, int first);
+    for (int i = first; i < commit_log.size(); i++)
+      if (commit_log[i].line == line) return commit_log[i].cycle;
+    return -1;
+  endfunction
+
+  task automatic order_wait_read(longint line, int first, longint limit);
+    longint start;
+    start = cycle;
+    while (order_position(order_reads, line, first) < 0 && cycle - start < limit) @(posedge clk);
+  endtask
+
+  // Every change of the PARK count over a window, then the count expected by its end
+  task automatic order_park_log(string what, int count, longint window);
+    longint value;
+    longint last;
+    longint start;
+    start = cycle;
+    last  = order_parks;
+    while (cycle - start < window) begin
+      read_event(EVT_PARK, value);
+      if (value != last) $display("%s: PARK count %0d at cycle %0d", what, value - order_parks, cycle);
+      last = value;
+    end
+    order_park_step(what, count);
+  endtask
+
+  task automatic order_park_step(string what, int count);
+    order_expect_parks(what, count);
+    $display("%s: counted by cycle %0d", what, cycle);
+  endtask
+
+  // The oldest waiter of a set leaves for the writeback buffer queue. A
+  // holds way 1 of set S, W1 (class 0) and W2 (class 1) park on it, and a
+  // write of COS_MASK[1] gives W2 the empty way 2 but wakes only W1. With
+  // every writeback buffer entry reserved, P1 parks on an entry, and a write
+  // of COS_MASK[0] then wakes W1 into way 0, whose dirty line needs an
+  // entry. W1 must queue behind P1 and ahead of P2, W2 must take way 2 at
+  // once, and the younger Y0 and Y1 must not take the ways of W1 and W2
+  // nor, in the inclusive build, an entry for their back-invalidations
+  // ahead of W1. With close set, Y0 and Y1 leave as the mask is written,
+  // otherwise each is sent once the park before it has been counted. With
+  // hurry set, P2 is sent as soon as three parks follow the mask write, so
+  // its age against W1 is not known and W1 is checked against P1 and Y1 only.
+  task automatic order_leave_round(bit close, bit hurry = 1'b0);
+    longint blocked[$];
+    longint dirty[$];
+    longint lines[$];
+    longint seen[$];
+    longint grants[CORES];
+    string  labels[$];
+    string  what;
+    longint d_p1;
+    longint d_p2;
+    longint d_s;
+    longint p1;
+    longint p2;
+    longint a;
+    longint w1;
+    longint w2;
+    longint y0;
+    longint y1;
+    longint woken_at;
+    longint released_at;
+    longint answered_at;
+    longint s_write;
+    int     slice;
+    int     set;
+    int     first;
+    int     first_read;
+    int     first_write;
+    int     wake_read;
+
+    slice = $urandom_range(7);
+    what  = $sformatf("slice %0d, Y0 and Y1 sent %s%s", slice,
+                      close ? "with the mask write" : "after W1 parked on an entry",
+                      hurry ? ", P2 close behind" : "");
+    $display("%s", what);
+
+    // Dirty victims: class 3 in way 14, class 0 in way 0
+    order_mask(3, 16'h4000);
+    order_mask(0, 16'h0001);
+    order_mask(1, 16'h0002);
+    set  = $urandom_range((1 << `HYL_SET_W) - 1);
+    d_s  = fresh_line(slice, set);
+    a    = fresh_line(slice, set);
+    w1   = fresh_line(slice, set);
+    w2   = fresh_line(slice, set);
+    y0   = fresh_line(slice, set);
+    y1   = fresh_line(slice, set);
+    d_p1 = fresh_line(slice, $urandom_range((1 << `HYL_SET_W) - 1));
+    d_p2 = fresh_line(slice, $urandom_range((1 << `HYL_SET_W) - 1));
+    p1   = fresh_line(slice, int'(d_p1[`HYL_SET_W-1:0]));
+    p2   = fresh_line(slice, int'(d_p2[`HYL_SET_W-1:0]));
+    order_dirty(0, 3, d_p1);
+    order_dirty(0, 3, d_p2);
+    order_dirty(1, 0, d_s);
+
+    order_block_entries(slice, blocked);
+    lines = '{d_s, d_p1, d_p2};
+    foreach (blocked[c])
+      foreach (lines[k])
+        if (blocked[c][`HYL_SET_W-1:0] == lines[k][`HYL_SET_W-1:0])
+          tb_error($sformatf("%s: core %0d's blocking line %0h shares the set of %0h", what, c,
+                             blocked[c], lines[k]));
+
+    // A holds way 1, the only way of classes 0 and 1 for now
+    order_mask(0, 16'h0002);
+    order_grants(grants);
+    l2_cfg[3].hold_compacks = 1'b1;
+    push(3, make_op(OP_LOAD, a, AFTER_DROP));
+    wait_grants(3, grants[3] + 1, "A", 2000);
+    first       = commit_log.size();
+    first_read  = order_reads.size();
+    first_write = order_writes.size();
+
+    order_parks_baseline();
+    push(4, make_op(OP_LOAD, w1, AFTER_DROP));
+    order_park_step("W1 on its set", 1);
+    l2_cfg[5].cos = 1;
+    push(5, make_op(OP_LOAD, w2, AFTER_DROP));
+    order_park_step("W2 on its set", 1);
+
+    // Way 2 opens to class 1, and only W1 is woken
+    order_mask(1, 16'h0004);
+    order_park_step("W1 again on its set", 1);
+    wait_cycles(100);
+    if (order_position(order_reads, w2, first_read) >= 0)
+      tb_error($sformatf("%s: W2 took a way at cycle %0d while the older W1 waited", what,
+                         order_read_at(w2, first_read)));
+
+    l2_cfg[2].cos = 3;
+    push(2, make_op(OP_LOAD, p1, AFTER_DROP));
+    order_park_step("P1 on an entry", 1);
+
+    // W1 woken into way 0
+    l2_cfg[6].cos = 0;
+    l2_cfg[7].cos = 1;
+    if (close) begin
+      push(6, make_op(OP_LOAD, y0, AFTER_DROP));
+      push(7, make_op(OP_DELAY, 0, AFTER_KEEP, 1'b0, 2));
+      push(7, make_op(OP_LOAD, y1, AFTER_DROP));
+    end
+    wake_read = order_reads.size();
+    woken_at  = cycle;
+    order_mask(0, 16'h0001);
+    if (close) begin
+      // The count cannot tell W1's park from those of Y0 and Y1, so we wait
+      // out a window before P2 is sent
+      if (hurry) order_park_step("W1 on an entry, Y0 and Y1 on the set", 3);
+      else order_park_log("W1 on an entry, Y0 and Y1 on the set", 3, 40);
+    end else begin
+      order_park_step("W1 on an entry", 1);
+      push(6, make_op(OP_LOAD, y0, AFTER_DROP));
+      order_park_step("Y0 on the set", 1);
+      push(7, make_op(OP_LOAD, y1, AFTER_DROP));
+      order_park_step("Y1 on the set", 1);
+    end
+    push(2, make_op(OP_LOAD, p2, AFTER_DROP));
+    order_park_step("P2 on an entry", 1);
+
+    // W2 needs no entry, so only its own memory read can hold it back
+    order_wait_read(w2, wake_read, 500);
+    if (order_position(order_reads, w2, wake_read) < 0)
+      tb_error($sformatf("%s: W2 took no way within 500 cycles of the mask write at cycle %0d, %s",
+                         what, woken_at, "though W1 had taken way 0 and left for an entry"));
+    dirty = '{d_p1, d_s, d_p2};
+    order_among(order_writes, first_write, dirty, seen);
+    if (seen.size() != 0)
+      tb_error($sformatf("%s: %0d dirty victims written while every entry was reserved", what,
+                         seen.size()));
+
+    // One entry comes free, then the rest and A's way
+    released_at = cycle;
+    l2_cfg[0].hold_snoops = 1'b0;
+    wait_cycles(1500);
+    for (int c = 1; c < CORES; c++) l2_cfg[c].hold_snoops = 1'b0;
+    answered_at = cycle;
+    $display("%s: core 0 answers from cycle %0d, the other cores from cycle %0d", what,
+             released_at, answered_at);
+    wait_cycles(200);
+    l2_cfg[3].hold_compacks = 1'b0;
+    wait_idle(20000);
+    for (int c = 0; c < CORES; c++) l2_cfg[c].cos = 0;
+
+    labels = '{"P1", "W1", "P2"};
+    order_among(order_writes, first_write, dirty, seen);
+    if (hurry) begin
+      if (seen.size() == 0 || seen[0] != d_p1)
+        tb_error($sformatf("%s: writeback buffer entries: P1 not first, seen %s", what,
+                           order_text(seen, dirty, labels)));
+    end else begin
+      order_expect({what, ": writeback buffer entries"}, dirty, seen, dirty, labels);
+    end
+
+    // Y1's back-invalidation of W2's line needs an entry only in the inclusive build
+    s_write = order_position(order_writes, d_s, first_write);
+    s_write = (s_write < 0) ? -1 : order_write_cycles[s_write];
+    if (order_snoop_at.exists(w2)) begin
+      $display("%s: Y1's SnpInv of W2's line left at cycle %0d", what, order_snoop_at[w2]);
+      if (order_snoop_at[w2] < answered_at && (s_write < 0 || s_write > answered_at))
+        tb_error($sformatf("%s: Y1 took a writeback buffer entry (SnpInv of W2's line at cycle %0d) %s %0d, %s %0d",
+                           what, order_snoop_at[w2], "while W1, parked for one since the mask write at",
+                           woken_at, "got none until the other cores answered, its victim written at",
+                           s_write));
+    end
+    foreach (dirty[k]) begin
+      int at;
+      at = order_position(order_writes, dirty[k], first_write);
+      $display("%s: victim %0h written at cycle %0d", labels[k], dirty[k],
+               (at < 0) ? -1 : order_write_cycles[at]);
+    end
+
+    $display("%s: mask write at %0d, memory reads W1 %0d W2 %0d Y0 %0d Y1 %0d", what, woken_at,
+             order_read_at(w1, first_read), order_read_at(w2, first_read),
+             order_read_at(y0, first_read), order_read_at(y1, first_read));
+    $display("%s: arrivals W1 %0d W2 %0d Y0 %0d Y1 %0d P1 %0d P2 %0d", what,
+             order_taken_at(w1, first), order_taken_at(w2, first), order_taken_at(y0, first),
+             order_taken_at(y1, first), order_taken_at(p1, first), order_taken_at(p2, first));
+    $display("%s: commits W1 %0d W2 %0d Y0 %0d Y1 %0d", what, order_commit_at(w1, first),
+             order_commit_at(w2, first), order_commit_at(y0, first), order_commit_at(y1, first));
+    labels = '{"W1", "Y0"};
+    lines  = '{w1, y0};
+    order_among(order_reads, first_read, lines, seen);
+    order_expect({what, ": way 0, memory reads"}, lines, seen, lines, labels);
+    order_committed(lines, first, seen);
+    order_expect({what, ": way 0, commits"}, lines, seen, lines, labels);
+    labels = '{"W2", "Y1"};
+    lines  = '{w2, y1};
+    order_among(order_reads, first_read, lines, seen);
+    order_expect({what, ": way 2, memory reads"}, lines, seen, lines, labels);
+    order_committed(lines, first, seen);
+    order_expect({what, ": way 2, commits"}, lines, seen, lines, labels);
+    order_mask(1, 16'h0002);
+  endtask
+
+  task automatic t_order_set_wb_leave();
+    set_memory(ORDER_MEMORY_LATENCY, ORDER_MEMORY_LATENCY, ORDER_MEMORY_LATENCY, 100, 0, 0);
+    for (int c = 0; c < CORES; c++) l2_cfg[c].ddat_depth = 16;
+    start_test();
+    queue_watch_begin();
+    order_leave_round(1'b0);
+    order_leave_round(1'b1);
+    order_leave_round(1'b1, 1'b1);
+    queue_watch_on = 1'b0;
+    print_stats();
+  endtask
+
