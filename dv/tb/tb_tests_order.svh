@@ -963,3 +963,195 @@
     print_stats();
   endtask
 
+  // Core 6 holds L in M in way 3 of every set, then core 7 takes way 3, so
+  // only the snoop filter keeps L
+  task automatic order_outside_llc(longint l[ORDER_WB_SETS], longint m[ORDER_WB_SETS]);
+    order_mask(3, 16'h0008);
+    l2_cfg[6].cos = 3;
+    l2_cfg[7].cos = 3;
+    for (int k = 0; k < ORDER_WB_SETS; k++) push(6, make_op(OP_STORE, l[k]));
+    wait_idle(5000);
+    for (int k = 0; k < ORDER_WB_SETS; k++) push(7, make_op(OP_LOAD, m[k], AFTER_DROP));
+    wait_idle(5000);
+    l2_cfg[6].cos = 0;
+    l2_cfg[7].cos = 0;
+  endtask
+
+  // The WriteBack of L meets a waiter that has not been woken. A holds way
+  // 1, W1 (class 1) and W2 (class 2) park on it, and a write of COS_MASK[2]
+  // gives W2 way 2, the only way of COS_MASK[0], but wakes only W1. L's
+  // WriteBack, which needs way 2 too, arrives next and must park and fill
+  // after W2.
+  task automatic order_noninc_mask_round();
+    longint a[ORDER_WB_SETS];
+    longint l[ORDER_WB_SETS];
+    longint m[ORDER_WB_SETS];
+    longint w1[ORDER_WB_SETS];
+    longint w2[ORDER_WB_SETS];
+    longint grants[CORES];
+    longint lines[$];
+    longint seen[$];
+    string  labels[$];
+    string  what;
+    longint sent_at;
+    int     set;
+    int     at;
+    int     first;
+    int     first_read;
+    int     first_write;
+
+    for (int k = 0; k < ORDER_WB_SETS; k++) begin
+      set   = $urandom_range((1 << `HYL_SET_W) - 1);
+      a[k]  = fresh_line(k, set);
+      l[k]  = fresh_line(k, set);
+      m[k]  = fresh_line(k, set);
+      w1[k] = fresh_line(k, set);
+      w2[k] = fresh_line(k, set);
+    end
+    order_outside_llc(l, m);
+
+    order_mask(0, 16'h0004);
+    order_mask(1, 16'h0002);
+    order_mask(2, 16'h0002);
+    for (int c = 0; c < 5; c++) l2_cfg[c].cos = 1;
+    l2_cfg[5].cos = 2;
+    first       = commit_log.size();
+    first_read  = order_reads.size();
+    first_write = order_writes.size();
+
+    order_grants(grants);
+    order_hold_acks(0, ORDER_WB_SETS, 1'b1);
+    for (int k = 0; k < ORDER_WB_SETS; k++) push(k, make_op(OP_LOAD, a[k], AFTER_DROP));
+    order_wait_grants(0, ORDER_WB_SETS, grants, "A");
+
+    order_parks_baseline();
+    for (int k = 0; k < ORDER_WB_SETS; k++) push(4, make_op(OP_LOAD, w1[k], AFTER_DROP));
+    order_park_step("W1", ORDER_WB_SETS);
+    for (int k = 0; k < ORDER_WB_SETS; k++) push(5, make_op(OP_LOAD, w2[k], AFTER_DROP));
+    order_park_step("W2", ORDER_WB_SETS);
+
+    // Way 2 opens to class 2, and only W1 is woken
+    order_mask(2, 16'h0004);
+    order_park_step("W1 again", ORDER_WB_SETS);
+    wait_cycles(100);
+    for (int k = 0; k < ORDER_WB_SETS; k++)
+      if (order_position(order_reads, w2[k], first_read) >= 0)
+        tb_error($sformatf("slice %0d: W2 took a way at cycle %0d while the older W1 waited", k,
+                           order_read_at(w2[k], first_read)));
+
+    sent_at = cycle;
+    for (int k = 0; k < ORDER_WB_SETS; k++) push(6, make_op(OP_EVICT, l[k]));
+    order_park_step("WriteBack", ORDER_WB_SETS);
+    wait_cycles(200);
+    for (int k = 0; k < ORDER_WB_SETS; k++)
+      if (order_commit_at(l[k], first) >= 0)
+        tb_error($sformatf("slice %0d: L's WriteBack committed at cycle %0d, %s", k,
+                           order_commit_at(l[k], first),
+                           "though the older W2 may take way 2 and still waits"));
+
+    order_hold_acks(0, ORDER_WB_SETS, 1'b0);
+    wait_idle(20000);
+    for (int c = 0; c < CORES; c++) l2_cfg[c].cos = 0;
+
+    for (int k = 0; k < ORDER_WB_SETS; k++) begin
+      what = $sformatf("mask round, set %0d of slice %0d", int'(a[k][`HYL_SET_W-1:0]), k);
+      // A memory write of L means W2's fill replaced L's dirty copy in way 2
+      at = order_position(order_writes, l[k], first_write);
+      $display("%s: WriteBack sent at %0d, taken at %0d and committed at %0d, W2 read at %0d and committed at %0d, L written to memory at %0d",
+               what, sent_at, order_taken_at(l[k], first), order_commit_at(l[k], first),
+               order_read_at(w2[k], first_read), order_commit_at(w2[k], first),
+               (at < 0) ? -1 : order_write_cycles[at]);
+      labels = '{"A", "W1", "W2"};
+      lines  = '{a[k], w1[k], w2[k]};
+      order_among(order_reads, first_read, lines, seen);
+      order_expect({what, ": memory reads"}, lines, seen, lines, labels);
+      labels = '{"A", "W2", "WB"};
+      lines  = '{a[k], w2[k], l[k]};
+      order_committed(lines, first, seen);
+      order_expect({what, ": commits"}, lines, seen, lines, labels);
+    end
+    order_mask(1, 16'hFFFF);
+    order_mask(2, 16'hFFFF);
+  endtask
+
+  // The WriteBack of L arrives after W1 and W2 have parked behind A on way
+  // 0, the only way of COS_MASK[0], a different number of cycles after A's
+  // CompAck is released in every set. Some arrive before W1's pass.
+  task automatic order_noninc_release_round(int shift);
+    longint a[ORDER_WB_SETS];
+    longint l[ORDER_WB_SETS];
+    longint m[ORDER_WB_SETS];
+    longint w1[ORDER_WB_SETS];
+    longint w2[ORDER_WB_SETS];
+    longint grants[CORES];
+    longint lines[$];
+    longint seen[$];
+    string  labels[$];
+    string  what;
+    int     set;
+    int     first;
+    int     first_read;
+
+    for (int k = 0; k < ORDER_WB_SETS; k++) begin
+      set   = $urandom_range((1 << `HYL_SET_W) - 1);
+      a[k]  = fresh_line(k, set);
+      l[k]  = fresh_line(k, set);
+      m[k]  = fresh_line(k, set);
+      w1[k] = fresh_line(k, set);
+      w2[k] = fresh_line(k, set);
+    end
+    order_outside_llc(l, m);
+
+    order_mask(0, 16'h0001);
+    for (int c = 0; c < CORES; c++) l2_cfg[c].cos = 0;
+    first      = commit_log.size();
+    first_read = order_reads.size();
+
+    order_grants(grants);
+    order_hold_acks(0, ORDER_WB_SETS, 1'b1);
+    for (int k = 0; k < ORDER_WB_SETS; k++) push(k, make_op(OP_LOAD, a[k], AFTER_DROP));
+    order_wait_grants(0, ORDER_WB_SETS, grants, "A");
+
+    order_parks_baseline();
+    for (int k = 0; k < ORDER_WB_SETS; k++) push(4, make_op(OP_LOAD, w1[k], AFTER_DROP));
+    order_park_step("W1", ORDER_WB_SETS);
+    for (int k = 0; k < ORDER_WB_SETS; k++) push(5, make_op(OP_LOAD, w2[k], AFTER_DROP));
+    order_park_step("W2", ORDER_WB_SETS);
+
+    push(6, make_op(OP_DELAY, 0, AFTER_KEEP, 1'b0, shift));
+    for (int k = 0; k < ORDER_WB_SETS; k++) push(6, make_op(OP_EVICT, l[k]));
+    order_hold_acks(0, ORDER_WB_SETS, 1'b0);
+    wait_idle(20000);
+
+    for (int k = 0; k < ORDER_WB_SETS; k++) begin
+      what = $sformatf("release round, set %0d of slice %0d, WriteBacks sent %0d cycles after the release",
+                       int'(a[k][`HYL_SET_W-1:0]), k, shift);
+      $display("%s: WriteBack taken %0d cycles after A's entry retired, committed at %0d; W1 read at %0d, W2 at %0d",
+               what, order_after_retire(a[k], l[k], first), order_commit_at(l[k], first),
+               order_read_at(w1[k], first_read), order_read_at(w2[k], first_read));
+      labels = '{"A", "W1", "W2"};
+      lines  = '{a[k], w1[k], w2[k]};
+      order_among(order_reads, first_read, lines, seen);
+      order_expect({what, ": memory reads"}, lines, seen, lines, labels);
+      labels = '{"A", "W1", "W2", "WB"};
+      lines  = '{a[k], w1[k], w2[k], l[k]};
+      order_committed(lines, first, seen);
+      order_expect({what, ": commits"}, lines, seen, lines, labels);
+    end
+  endtask
+
+  task automatic t_order_noninc_wb_fill();
+    set_memory(ORDER_MEMORY_LATENCY, ORDER_MEMORY_LATENCY, ORDER_MEMORY_LATENCY, 100, 0, 0);
+    for (int c = 0; c < CORES; c++) l2_cfg[c].ddat_depth = 16;
+    start_test();
+    if (INCLUSIVE) begin
+      tb_error("an inclusive WriteBack always hits its own way, so this test needs the non-inclusive build");
+      return;
+    end
+    queue_watch_begin();
+    order_noninc_mask_round();
+    order_noninc_release_round(0);
+    order_noninc_release_round(3);
+    queue_watch_on = 1'b0;
+    print_stats();
+  endtask

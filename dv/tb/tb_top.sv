@@ -2718,6 +2718,7 @@ module tb_top #(
       "t_order_wb_entries":    t_order_wb_entries();
       "t_order_snoop_queue":   t_order_snoop_queue();
       "t_order_set_wb_leave":  t_order_set_wb_leave();
+      "t_order_noninc_wb_fill": t_order_noninc_wb_fill();
       "t_lone_upgrade":        t_lone_upgrade();
       default:              $fatal(1, "unknown test %s", test_name);
     endcase
