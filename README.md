@@ -145,6 +145,11 @@ multiply driven nets in synthesis and that the netlist holds no
 simulation-only code, `make mutants` applies every row of
 `dv/mutants/mutants.tsv` to a copy of the RTL and runs the test named for
 it, and `make formal-quick` runs the 28 proofs that decide in seconds.
+The tests start longest first, in the order of the run times in
+`dv/tests/durations.txt`, which `dv/run_tests.py` writes into its build
+folder after every run. Each build and run has a wall-clock limit of
+30 minutes, far above the longest test, and a hang is caught first by the
+testbench's cycle watchdog.
 Outside CI, `make regress` runs every random test on 50 seeds of 100,000
 cycles in both builds, `make model` runs the Murphi models (it needs the
 Debian package rumur), `make formal` all 37 proofs, five of them the
