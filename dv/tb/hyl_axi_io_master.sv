@@ -142,8 +142,13 @@ module hyl_axi_io_master (
     tb_error($sformatf("I/O master: %s", message));
   endfunction
 
+  function automatic bit io_tracing(longint line);
+    return trace_all || line == trace_line;
+  endfunction
+
+  // Messages are formatted only once io_tracing() says the line is traced
   function automatic void io_trace(longint line, string what);
-    if (trace_all || line == trace_line)
+    if (io_tracing(line))
       $display("cycle %0d I/O line %0h: %s", cycle, line, what);
   endfunction
 
@@ -276,7 +281,8 @@ module hyl_axi_io_master (
         touched[ops[k].line] = 1'b1;
         line_writes++;
         if (ops[k].strobe == -1) full_line_writes++;
-        io_trace(ops[k].line, $sformatf("write ID %0h strobe %016h", b.id, ops[k].strobe));
+        if (io_tracing(ops[k].line))
+          io_trace(ops[k].line, $sformatf("write ID %0h strobe %016h", b.id, ops[k].strobe));
         ref_check(hyl_ref_io_write(ops[k].line, ops[k].bytes, ops[k].strobe, b.serial, cycle));
       end
       writes_open.push_back(entry);
@@ -523,7 +529,8 @@ module hyl_axi_io_master (
       if (reads_open[0].beat == reads_open[0].ops[reads_open[0].op].last_beat) begin
         longint line;
         line = reads_open[0].ops[reads_open[0].op].line;
-        io_trace(line, $sformatf("read ID %0h lanes %016h", m_rid, reads_open[0].lanes));
+        if (io_tracing(line))
+          io_trace(line, $sformatf("read ID %0h lanes %016h", m_rid, reads_open[0].lanes));
         line_reads++;
         // A failed line is still taken off the model's list, unchecked
         ref_check(hyl_ref_io_read_check(line, reads_open[0].seen,

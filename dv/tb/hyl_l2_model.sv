@@ -306,9 +306,15 @@ module hyl_l2_model #(
   bit                     ursp_out;
   bit [`HYL_URSP_W-1:0]   ursp_out_flit;
 
-  // Event trace of one line (+trace_line=HEX) or of every line (+trace_all)
+  // Event trace of one line (+trace_line=HEX) or of every line (+trace_all).
+  // Callers check tracing() before they format a message, so that no string
+  // is built for an event that is not printed.
+  function automatic bit tracing(longint line);
+    return trace_all || line == trace_line;
+  endfunction
+
   function automatic void trace(longint line, string what);
-    if (trace_all || line == trace_line) $display("cycle %0d core %0d line %0h: %s", cycle, CORE_ID, line, what);
+    if (tracing(line)) $display("cycle %0d core %0d line %0h: %s", cycle, CORE_ID, line, what);
   endfunction
 
   // Line bookkeeping
@@ -325,7 +331,7 @@ module hyl_l2_model #(
 
   function automatic void set_state(longint line, int state);
     if (lines[line].state != state) begin
-      trace(line, $sformatf("state %0d -> %0d", lines[line].state, state));
+      if (tracing(line)) trace(line, $sformatf("state %0d -> %0d", lines[line].state, state));
       lines[line].state = state;
       ref_check(hyl_ref_l2_state(CORE_ID, line, state, cycle));
     end
@@ -350,7 +356,8 @@ module hyl_l2_model #(
     word = $urandom_range(7);
     lines[line].data[word*64+:64] = {8'(CORE_ID), 8'hA5, store_count[47:0]};
     l2_stat[CORE_ID].stores++;
-    trace(line, $sformatf("store word %0d = %0h", word, lines[line].data[word*64+:64]));
+    if (tracing(line))
+      trace(line, $sformatf("store word %0d = %0h", word, lines[line].data[word*64+:64]));
     hyl_ref_store(CORE_ID, line, lines[line].data, cycle);
   endfunction
 
@@ -409,7 +416,7 @@ module hyl_l2_model #(
     req_out_flit[`HYL_REQ_COS] = cos[1:0];
 
     l2_stat[CORE_ID].requests++;
-    trace(line, $sformatf("request opcode %0d txid %0d", opcode, txid));
+    if (tracing(line)) trace(line, $sformatf("request opcode %0d txid %0d", opcode, txid));
     if (l2_stat[CORE_ID].first_request_cycle < 0) l2_stat[CORE_ID].first_request_cycle = cycle + 1;
     ref_check(hyl_ref_request(CORE_ID, line, opcode, txid, cycle));
     return 1'b1;
@@ -468,7 +475,9 @@ module hyl_l2_model #(
 
     l2_stat[CORE_ID].evictions++;
     if (state == ST_M) l2_stat[CORE_ID].writebacks++;
-    trace(line, $sformatf("%s to slice %0d", (state == ST_M) ? "WriteBack" : "EvictClean", slice));
+    if (tracing(line))
+      trace(line, $sformatf("%s to slice %0d", (state == ST_M) ? "WriteBack" : "EvictClean",
+                            slice));
     ref_check(hyl_ref_evict(CORE_ID, line, (state == ST_M) ? 0 : 1, cycle));
     set_state(line, ST_I);
     return 1'b1;
@@ -616,8 +625,9 @@ module hyl_l2_model #(
 
     l2_stat[CORE_ID].grants++;
     l2_stat[CORE_ID].request_cycles += cycle - requests[txid].sent;
-    trace(line, $sformatf("grant %0d err %0d txid %0d slice %0d entry %0d", grant,
-                          requests[txid].err, txid, requests[txid].slice, requests[txid].entry));
+    if (tracing(line))
+      trace(line, $sformatf("grant %0d err %0d txid %0d slice %0d entry %0d", grant,
+                            requests[txid].err, txid, requests[txid].slice, requests[txid].entry));
     ref_check(hyl_ref_grant(CORE_ID, line, txid, grant, requests[txid].err, cycle));
     ddat_reserved -= 2;
     if (requests[txid].opcode == `HYL_REQ_UPGRADE) drsp_reserved--;
@@ -661,7 +671,7 @@ module hyl_l2_model #(
                          CORE_ID, line));
 
     l2_stat[CORE_ID].comps++;
-    trace(line, $sformatf("Comp txid %0d", txid));
+    if (tracing(line)) trace(line, $sformatf("Comp txid %0d", txid));
     l2_stat[CORE_ID].grants++;
     ref_check(hyl_ref_grant(CORE_ID, line, txid, `HYL_GRANT_E, 0, cycle));
     ddat_reserved -= 2;
@@ -688,7 +698,8 @@ module hyl_l2_model #(
           tb_error($sformatf("core %0d: WbAck from slice %0d with no eviction outstanding",
                              CORE_ID, slice));
         end else begin
-          trace(wb_buffer[slice].line, $sformatf("WbAck from slice %0d", slice));
+          if (tracing(wb_buffer[slice].line))
+            trace(wb_buffer[slice].line, $sformatf("WbAck from slice %0d", slice));
           l2_stat[CORE_ID].eviction_cycles += cycle - wb_buffer[slice].sent;
           lines[wb_buffer[slice].line].evicting = 1'b0;
           wb_buffer[slice].valid = 1'b0;
@@ -768,8 +779,9 @@ module hyl_l2_model #(
       else if (final_state == `HYL_FINAL_S) set_state(line, ST_S);
     end
 
-    trace(line, $sformatf("snoop %0d from slice %0d entry %0d: final %0d data %0d dirty %0d", opcode,
-                          slice, entry, final_state, data, dirty));
+    if (tracing(line))
+      trace(line, $sformatf("snoop %0d from slice %0d entry %0d: final %0d data %0d dirty %0d",
+                            opcode, slice, entry, final_state, data, dirty));
     response = '0;
     response[`HYL_SRSP_KIND] = `HYL_SRSP_SNP_RESP;
     response[`HYL_SRSP_SLICE] = slice[2:0];
