@@ -4,8 +4,8 @@
 # dv/run_tests.py fills in {filelist} {top} {params} {seed} {plusargs} {objdir}.
 # The simulator compiles and runs in one call, so its build step only checks
 # that the test compiles. The random initial state covers the whole design.
-SIM_BUILD := poppy sim --lint-only -f {filelist} --top {top} {params}
-SIM_RUN := poppy sim --threads 1 --stop-after-errors 20 -f {filelist} --top {top} {params} --seed {seed} {plusargs}
+SIM_BUILD := poppy sim --lint-only --build-threads 1 -f {filelist} --top {top} {params}
+SIM_RUN := poppy sim --threads 1 --build-threads 1 --stop-after-errors 20 -f {filelist} --top {top} {params} --seed {seed} {plusargs}
 SIM_RANDOM_INIT := --two-state=random:{seed} --two-state-module hyl_llc_top
 
 # Elaboration check of one build
