@@ -210,21 +210,23 @@ path. It also counts the flops of each unit (design description, "Flop
 budget") and fails if a slice reaches 8,000. A missing report, section or
 line that it cannot read fails the target.
 
-Measured by ``make synth`` on the current RTL, two runs at a time:
+Measured by ``make synth`` on the current RTL, one run at a time
+(``SYNTH_JOBS=1``) on a machine shared with the coverage and test runs,
+so the run times are wall times under load:
 
-=================================  ===============  ===============
-Figure                             Inclusive        Non-inclusive
-=================================  ===============  ===============
-Worst slack                        -1,005.9 ps      -995.3 ps
-Total negative slack               -705,372 ps      -417,041 ps
-Failing endpoints                  3,436            2,891
-Worst slack after fan-out repair   -427.1 ps        -322.4 ps
-Total negative slack after repair  -133,018 ps      -103,043 ps
-Synthesis' estimate of the layout  +41.9 ps         +12.8 ps
-Flops per slice                    7,548            7,892
-Flops in the design                82,811           85,563
-Run time, first and repair run     501 s, 495 s     614 s, 581 s
-=================================  ===============  ===============
+=================================  =================  =================
+Figure                             Inclusive          Non-inclusive
+=================================  =================  =================
+Worst slack                        -1,005.9 ps        -995.3 ps
+Total negative slack               -705,372 ps        -417,041 ps
+Failing endpoints                  3,436              2,891
+Worst slack after fan-out repair   -427.1 ps          -322.4 ps
+Total negative slack after repair  -133,018 ps        -103,043 ps
+Synthesis' estimate of the layout  +41.9 ps           +12.8 ps
+Flops per slice                    7,548              7,892
+Flops in the design                82,811             85,563
+Run time, first and repair run     1,600 s, 1,771 s   935 s, 1,277 s
+=================================  =================  =================
 
 The clock is not met in either build. In the first run the worst paths are
 bound by load: one bit of the memory port's read ID register drives the

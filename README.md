@@ -184,7 +184,7 @@ runs each step.
 | Line and branch coverage of each RTL file | 90% | not measured on this RTL, the run did not finish (see known issues) | `make coverage` |
 | Metadata per LLC line, inclusive | 56 bits | 45 bits | by construction (doc/design.rst) |
 | Metadata per filter entry, non-inclusive | 44 bits | 42 bits | by construction (doc/design.rst) |
-| Flops per slice | under 8,000 | 7,548 inclusive, 7,892 non-inclusive (run before the last include change, see known issues) | `make synth` |
+| Flops per slice | under 8,000 | 7,548 inclusive, 7,892 non-inclusive | `make synth` |
 | Full design at 2.5 ns, slow corner, before buffering | no negative slack | worst slack -1,005.9 ps inclusive, -995.3 ps non-inclusive (missed) | `make synth` |
 | Full design at 2.5 ns, slow corner, after fan-out repair | no negative slack | worst slack -427.1 ps inclusive, -322.4 ps non-inclusive (missed) | `make synth` |
 | One slice at `SET_W = 5`, 2.5 ns, WC and BC corners | no negative slack | inclusive: setup +88.6 ps WC, hold +2.9 ps BC worst; non-inclusive: setup +79.0 ps WC, hold +15.0 ps BC worst; both routed with no DRC violation, proved equal to the RTL and leaving reset with every control output known | `make pnr-all` (doc/layout.rst) |
@@ -203,10 +203,11 @@ reason.
   this is about 7% of filter victims.
 - Timing at 2.5 ns is not met, and this RTL is further from it than the
   release RTL after fan-out repair (-310.7 and -265.7 ps then). `make synth`
-  was run on this RTL before its last change, which moved two functions of
-  the tracker and its sender into a shared include without changing their
-  logic, and was not run again, for time and memory. It gives a worst slack of -427.1 ps inclusive and -322.4 ps non-inclusive
-  after fan-out repair, and -1,005.9 and -995.3 ps before buffering. After
+  on this RTL gives a worst slack of -427.1 ps inclusive and -322.4 ps
+  non-inclusive after fan-out repair, and -1,005.9 and -995.3 ps before
+  buffering, the same figures as the run made before the last change, which
+  moved two functions of the tracker and its sender into a shared include.
+  After
   repair, the worst path by unit (inclusive, non-inclusive) is: the pass
   arbiter, from the S1 line through the same-set check of the pass in S1,
   the eligibility, the class split and the 40-way round-robin into the
