@@ -30,8 +30,8 @@ into the build folder). This leaves every RTL and cover point in place and
 takes the testbench's counters out of ``tb_top``. Verilator writes the C++
 and exits before ``make`` compiles it, because a build that Verilator runs
 itself keeps the front end's 2 GB of ``tb_top`` resident to the end. That
-split was tried on ``tb_repl`` alone. The run on the current RTL built
-``tb_top`` the older way, with Verilator running the compile.
+split is how the ``tb_top`` builds of the run on this RTL were compiled
+(see Results).
 
 The unit benches are built and run first, one job each. The two ``tb_top``
 builds then share the jobs, and they start only when 6.5 GiB per build is
@@ -87,55 +87,43 @@ include, so it is counted and excluded there.
 Results
 -------
 
-A full ``make coverage`` (``COVERAGE_JOBS=4``) was started on the RTL of
-commit ``92d7683`` with the script of commit ``886a662``. It chose all 194
-tests: the ten unit tests and the 184 runs of ``dv/tests/tests.list`` (75
-tests in both builds), since the README lists no test under Known issues.
-The machine was shared with a layout run and a regression, at a load average
-between 35 and 80. It ended while the two ``tb_top`` builds were still
-compiling, about 80 minutes after it started, because its process was
-stopped, and it was not started again for lack of time. This RTL therefore
-has no line, branch or cover point figures. What the run measured before it
-ended is this.
+``make coverage`` was run on this RTL in parts, because its two ``tb_top``
+builds take most of an hour each on a shared machine. The unit benches were
+built and run by the script itself (13.6 minutes on two jobs). Each
+``tb_top`` build was made with the script's Verilator command plus
+``--inline-mult 1``, which did not change how much Verilator inlines (every
+module still lands in the testbench's class, 412 MB of C++ for the
+inclusive build), and then compiled by ``make`` with the script's ``-O0``
+rule for that class. The front ends took 13 and 36 minutes and the C++ 32
+and 37 minutes, on a machine shared with synthesis and the test runs. The
+script then ran the inclusive tests (3 jobs, about 25 minutes) and the
+non-inclusive tests (5 jobs, 28.6 minutes) on those builds with
+``--no-build``, and merged all the data with ``--report-only``. Each part
+reports the options it was given as a failure, and the merged report has no
+other failure.
 
-- The unit builds took 1.9 to 5.6 minutes each, and 11.6 for ``tb_fabric``.
-- Seven of the ten unit tests passed. ``tb_fabric`` stopped at its checker's
-  ``a_no_stale_grant`` (slice 7 granted to agent 6 on the request its go
-  took, at 2965 ns), ``tb_tracker`` at its beat check (entry 32 noted beat 0
-  that the slice did not take, cycle 124), and ``tb_io_bridge`` found 14
-  read bursts waiting at most where it expects 16. All three pass in the
-  simulator with seed 1. The fabric failure came from Verilator, which
-  evaluated the ``|=>`` of that assertion with the first generate copy of
-  its antecedent for every destination, so the checker now keeps its own
-  flop of each destination's previous go. The tracker failure was a race in
-  the bench, whose upstream ports followed its queues in the same edge, and
-  the bench now drives them one time unit later. Both pass in Verilator and
-  in the simulator with seed 1. The I/O bench's held-R phase now sends one aligned
-  line per burst, because longer bursts fill the read ring before the burst
-  limit. With that change it passes in Verilator with seeds 1 to 4 and gives
-  every ``io/`` file with points 100% of its lines and branches on its own.
-- The seven passing unit tests alone give ``hyl_repl``, ``hyl_data_array``,
-  ``hyl_data_buffer``, ``hyl_maint_walker`` (with its two excluded lines),
-  ``hyl_snoop_filter``, ``hyl_mem_handler`` and ``hyl_axi_mem_port`` 100%
-  of their lines and branches, and ``hyl_apb_regs`` 163 of 184 lines (88.6%)
-  and 83 of 100 branches (83.0%), before the top-level tests add theirs.
-- The ``tb_top`` builds waited nine minutes for 13 GiB. Their front ends took
-  25 minutes and 1.9 GB each, and wrote 406 MB (inclusive) and 473 MB
-  (non-inclusive) of C++ in about 210 and 240 files. Verilator flattens the
-  eight slices into the testbench's class, so all of it matches the ``-O0``
-  rule. The largest file (53 MB) took 5.8 GB to compile, and the second
-  build's copy of it was paused twice so that the two did not run the
-  machine out of memory. After 35 minutes of C++, 109 of the 207 files of
-  the inclusive build and 93 of the 235 of the other were compiled, at about
-  40% of a core per compile.
+The testbench in those builds is that of the test suite before
+``t_order_set_wb_leave`` and ``t_order_noninc_wb_fill`` were added, so
+``t_order_set_wb_leave/noninc``, the one run of the two that passes, was
+not run. The three runs listed as known issues were not run either. All
+other 203 runs passed in Verilator: the ten unit tests and 97 inclusive and
+96 non-inclusive top-level runs.
 
-The table below is the last complete run, made on the RTL of the previous
-release with that release's tests, before the non-inclusive home pass, the
-held completion pass, the I/O read limit and the split of the tracker, the
-tag pipeline and the slice pipe. ``tb_apb_regs`` failed in Verilator in that
-run, so the register block is measured there by the top-level tests alone.
-The data of ``tb_data_array`` comes from a rebuild after its RAM flip case
-was added.
+Every RTL file with points reaches 90% of its lines and of its branches,
+and all 46 cover points are hit. The only file under 100% is
+``hyl_filter_actions``, which misses three pieces of code, all of the
+non-inclusive build:
+
+- a maintenance pass that is not the head of its line's list, which would
+  do nothing;
+- an Upgrade that the filter answers with Comp and grant E, on the path
+  where the requester's filter entry is read as owned;
+- an entry that must park while it holds an LLC way, which first gives the
+  way back with a SNOOP action of no snoops and comes back to decide.
+
+``t_cover_noninc`` was written for the first two after the previous
+release's run and does not reach them. No test has been written for them
+since.
 
 ===============================  =================  =================  ========
 Unit                             Lines              Branches           Excluded
@@ -145,7 +133,7 @@ Unit                             Lines              Branches           Excluded
 ``fabric/hyl_fabric_ingress.v``  13/13 (100.0%)     8/8 (100.0%)       0
 ``fabric/hyl_fabric_up.v``       21/21 (100.0%)     8/8 (100.0%)       0
 ``fabric/hyl_fabric_down.v``     22/22 (100.0%)     12/12 (100.0%)     0
-``fabric/hyl_fabric_match.v``    40/40 (100.0%)     10/10 (100.0%)     0
+``fabric/hyl_fabric_match.v``    44/44 (100.0%)     12/12 (100.0%)     0
 ``fabric/hyl_fabric_ddat.v``     39/39 (100.0%)     8/8 (100.0%)       0
 ``fabric/hyl_fabric.v``          20/20 (100.0%)     4/4 (100.0%)       0
 ``common/hyl_sram_sp.v``         23/23 (100.0%)     8/8 (100.0%)       0
@@ -155,19 +143,25 @@ Unit                             Lines              Branches           Excluded
 ``slice/hyl_repl.v``             48/48 (100.0%)     40/40 (100.0%)     0
 ``slice/hyl_data_array.v``       79/79 (100.0%)     22/22 (100.0%)     0
 ``slice/hyl_data_buffer.v``      50/50 (100.0%)     42/42 (100.0%)     0
-``slice/hyl_presence.v``         24/25 (96.0%)      2/2 (100.0%)       0
-``slice/hyl_filter_actions.v``   475/485 (97.9%)    114/118 (96.6%)    0
-``slice/hyl_coh_engine.v``       325/325 (100.0%)   70/70 (100.0%)     0
-``slice/hyl_tag_arb.v``          70/70 (100.0%)     28/28 (100.0%)     0
+``slice/hyl_presence.v``         24/24 (100.0%)     2/2 (100.0%)       1
+``slice/hyl_filter_actions.v``   492/504 (97.6%)    119/122 (97.5%)    0
+``slice/hyl_coh_engine.v``       324/324 (100.0%)   70/70 (100.0%)     0
+``slice/hyl_tag_arb.v``          63/63 (100.0%)     24/24 (100.0%)     0
 ``slice/hyl_filter_ctl.v``       21/21 (100.0%)     10/10 (100.0%)     0
-``slice/hyl_victim_writer.v``    28/28 (100.0%)     13/14 (92.9%)      0
-``slice/hyl_maint_walker.v``     111/113 (98.2%)    38/38 (100.0%)     0
+``slice/hyl_victim_writer.v``    28/28 (100.0%)     14/14 (100.0%)     0
+``slice/hyl_maint_walker.v``     131/131 (100.0%)   38/38 (100.0%)     2
 ``slice/hyl_filter_pipe.v``      57/57 (100.0%)     18/18 (100.0%)     0
 ``slice/hyl_snoop_filter.v``     69/69 (100.0%)     28/28 (100.0%)     0
-``slice/hyl_tag_pipe.v``         214/214 (100.0%)   64/64 (100.0%)     0
-``slice/hyl_tracker_entry.v``    325/325 (100.0%)   108/108 (100.0%)   0
-``slice/hyl_tracker.v``          237/237 (100.0%)   162/162 (100.0%)   0
-``slice/hyl_slice.v``            none               none               0
+``slice/hyl_tag_front.v``        20/20 (100.0%)     8/8 (100.0%)       0
+``slice/hyl_tag_lookup.v``       73/73 (100.0%)     30/30 (100.0%)     0
+``slice/hyl_tag_write.v``        86/86 (100.0%)     20/20 (100.0%)     0
+``slice/hyl_tag_pipe.v``         none               none               0
+``slice/hyl_tracker_entry.v``    338/338 (100.0%)   116/116 (100.0%)   0
+``slice/hyl_tracker_lists.v``    36/36 (100.0%)     16/16 (100.0%)     0
+``slice/hyl_tracker_send.v``     87/87 (100.0%)     48/48 (100.0%)     0
+``slice/hyl_tracker.v``          148/148 (100.0%)   104/104 (100.0%)   0
+``slice/hyl_slice_pipe.v``       none               none               0
+``slice/hyl_slice.v``            1/1 (100.0%)       2/2 (100.0%)       0
 ``mem/hyl_mem_handler.v``        120/120 (100.0%)   48/48 (100.0%)     0
 ``mem/hyl_axi_mem_port.v``       40/40 (100.0%)     20/20 (100.0%)     0
 ``cfg/hyl_apb_regs.v``           184/184 (100.0%)   100/100 (100.0%)   0
@@ -177,23 +171,15 @@ Unit                             Lines              Branches           Excluded
 ``io/hyl_io_order.v``            33/33 (100.0%)     12/12 (100.0%)     0
 ``io/hyl_io_bursts.v``           54/54 (100.0%)     28/28 (100.0%)     0
 ``io/hyl_io_wfill.v``            48/48 (100.0%)     20/20 (100.0%)     0
-``io/hyl_io_write.v``            109/111 (98.2%)    56/56 (100.0%)     0
+``io/hyl_io_write.v``            109/109 (100.0%)   56/56 (100.0%)     2
 ``io/hyl_io_read.v``             97/97 (100.0%)     40/40 (100.0%)     0
 ``io/hyl_io_bridge.v``           28/28 (100.0%)     14/14 (100.0%)     0
 ``top/hyl_llc_top.v``            none               none               0
+``include/hyl_onehot.vh``        13/13 (100.0%)     2/2 (100.0%)       0
 ``include/hyl_sram_macros.vh``   none               none               93
-total                            3097/3112 (99.5%)  1191/1196 (99.6%)  129
+``include/hyl_tag_fields.vh``    30/30 (100.0%)     6/6 (100.0%)       0
+total                            3186/3198 (99.6%)  1213/1216 (99.8%)  134
 ===============================  =================  =================  ========
-
-Every file with points was above 90% in lines and in branches. Of the
-misses of that run, the ``default`` arms of ``hyl_presence``,
-``hyl_maint_walker`` and ``hyl_io_write`` are now excluded. The others were
-``hyl_filter_actions`` code of the non-inclusive build (a maintenance pass
-that is not its line's head or meets a locked way, an Upgrade answered with
-Comp, and an I/O write to a line with other filter holders that finds
-neither a hit nor a victim way) and one branch of ``hyl_victim_writer``.
-``t_cover_noninc`` was written for the ``hyl_filter_actions`` cases and for
-``c_park_snpq`` after that run.
 
 Cover points
 ------------
@@ -235,62 +221,62 @@ entries no longer park on the memory read limit: reads wait in the tracker's
 read queue. ``c_wake_race_mask_write`` now counts real retries, and
 ``c_mask_write_while_parked`` is replaced by ``c_mask_write_all_locked``.
 
-The counts below are from the last complete run (previous release RTL),
-summed over the eight slices and the passing runs of each build.
+The counts below are from the run on this RTL, summed over the eight
+slices and the runs of each build.
 
 ===========================  ===========================================================  ======  ======
 Cover point                  Meaning                                                      inc     noninc
 ===========================  ===========================================================  ======  ======
-``c_rs_none_e``              ReadShared, no other holder, grant E                         201853  288516
-``c_rs_owner_f``             ReadShared, exclusive owner keeps a copy, grant F            14698   17969
-``c_rs_owner_e``             ReadShared, exclusive owner ends in I, grant E               4995    5086
-``c_rs_forwarder_f``         ReadShared, sharers with the forwarder, grant F              16427   20116
-``c_rs_no_forwarder_f``      ReadShared, sharers without a forwarder, grant F             640     764
-``c_ru_none_e``              ReadUnique, no other holder, grant E                         78135   121293
-``c_ru_owner_m``             ReadUnique, dirty owner, grant M                             8128    10099
-``c_ru_owner_e``             ReadUnique, clean owner, grant E                             1369    1687
-``c_ru_sharers_e``           ReadUnique, sharers, grant E                                 9728    12265
-``c_upgrade_set_comp``       Upgrade with the requester's bit set, Comp                   2567    3104
-``c_upgrade_clear_e``        Upgrade with the bit clear, data with E                      321     398
-``c_upgrade_clear_m``        Upgrade with the bit clear, data with M                      854     1011
-``c_wb_owner``               WriteBack by the exclusive owner                             87177   127276
-``c_wb_not_owner``           WriteBack by a core that is not the owner                    2520    3343
-``c_evict_clean``            EvictClean                                                   34251   35500
-``c_rs_err``                 ReadShared answered with err                                 63      39
-``c_ru_err``                 ReadUnique answered with err                                 30      27
-``c_snp_shared_dirty_s``     SnpShared, dirty data, final S                               12533   15672
-``c_snp_shared_clean_s``     SnpShared, clean data, final S                               14772   17319
+``c_rs_none_e``              ReadShared, no other holder, grant E                         222466  302914
+``c_rs_owner_f``             ReadShared, exclusive owner keeps a copy, grant F            15646   18962
+``c_rs_owner_e``             ReadShared, exclusive owner ends in I, grant E               5847    6518
+``c_rs_forwarder_f``         ReadShared, sharers with the forwarder, grant F              17304   21547
+``c_rs_no_forwarder_f``      ReadShared, sharers without a forwarder, grant F             683     853
+``c_ru_none_e``              ReadUnique, no other holder, grant E                         80061   121300
+``c_ru_owner_m``             ReadUnique, dirty owner, grant M                             9144    10886
+``c_ru_owner_e``             ReadUnique, clean owner, grant E                             1597    1875
+``c_ru_sharers_e``           ReadUnique, sharers, grant E                                 10397   12870
+``c_upgrade_set_comp``       Upgrade with the requester's bit set, Comp                   2607    3162
+``c_upgrade_clear_e``        Upgrade with the bit clear, data with E                      378     429
+``c_upgrade_clear_m``        Upgrade with the bit clear, data with M                      900     1095
+``c_wb_owner``               WriteBack by the exclusive owner                             89813   128039
+``c_wb_not_owner``           WriteBack by a core that is not the owner                    2917    3798
+``c_evict_clean``            EvictClean                                                   36507   37648
+``c_rs_err``                 ReadShared answered with err                                 61      66
+``c_ru_err``                 ReadUnique answered with err                                 21      16
+``c_snp_shared_dirty_s``     SnpShared, dirty data, final S                               13171   16216
+``c_snp_shared_clean_s``     SnpShared, clean data, final S                               15485   18403
 ``c_snp_shared_none_s``      SnpShared, no data, final S                                  3       4
-``c_snp_shared_none_i``      SnpShared, no data, final I                                  7435    8507
-``c_snp_shared_dirty_i``     SnpShared, dirty data, final I (writeback buffer)            1394    1688
-``c_snp_unique_dirty_i``     SnpUnique, dirty data, final I                               8986    11114
-``c_snp_unique_clean_i``     SnpUnique, clean data, final I                               8736    10544
-``c_snp_unique_none_i``      SnpUnique, no data, final I                                  2288    3288
-``c_snp_inv_dirty_i``        SnpInv, dirty data, final I                                  2521    5911
-``c_snp_inv_none_i``         SnpInv, no data, final I                                     28714   36201
-``c_snp_once_dirty_keep``    SnpOnce, dirty data, unchanged                               2788    3551
-``c_snp_once_none_keep``     SnpOnce, no data, unchanged                                  403     537
-``c_snp_once_none_i``        SnpOnce, no data, final I                                    582     1113
-``c_park``                   An entry parked (the PARK event)                             1421    3157
-``c_park_set``               An entry parks on its set                                    1240    2775
-``c_park_wb``                An entry parks for a writeback buffer entry                  1       130
-``c_park_snpq``              An entry parks for room in the snoop queue                   0       0
-``c_wake_race_release``      A pass about to park retries after a way holder retired      162     211
-``c_wake_race_mask_write``   A pass about to park retries after a class mask write        18      13
-``c_wb_buffer_full``         All 8 writeback buffer entries in use                        1316    4562
-``c_backinv_dirty``          Back-invalidation answered with dirty data                   822     3695
-``c_read_err_with_victim``   Memory read error on a miss whose victim had holders         28      12
+``c_snp_shared_none_i``      SnpShared, no data, final I                                  8582    10555
+``c_snp_shared_dirty_i``     SnpShared, dirty data, final I (writeback buffer)            1578    1878
+``c_snp_unique_dirty_i``     SnpUnique, dirty data, final I                               10050   11987
+``c_snp_unique_clean_i``     SnpUnique, clean data, final I                               9169    10846
+``c_snp_unique_none_i``      SnpUnique, no data, final I                                  2772    3763
+``c_snp_inv_dirty_i``        SnpInv, dirty data, final I                                  2803    6088
+``c_snp_inv_none_i``         SnpInv, no data, final I                                     31284   39068
+``c_snp_once_dirty_keep``    SnpOnce, dirty data, unchanged                               2869    3643
+``c_snp_once_none_keep``     SnpOnce, no data, unchanged                                  448     505
+``c_snp_once_none_i``        SnpOnce, no data, final I                                    640     1251
+``c_park``                   An entry parked (the PARK event)                             4255    7075
+``c_park_set``               An entry parks on its set                                    3602    5817
+``c_park_wb``                An entry parks for a writeback buffer entry                  157     601
+``c_park_snpq``              An entry parks for room in the snoop queue                   106     115
+``c_wake_race_release``      A pass about to park retries after a way holder retired      321     425
+``c_wake_race_mask_write``   A pass about to park retries after a class mask write        69      79
+``c_wb_buffer_full``         All 8 writeback buffer entries in use                        10970   23835
+``c_backinv_dirty``          Back-invalidation answered with dirty data                   1033    3842
+``c_read_err_with_victim``   Memory read error on a miss whose victim had holders         34      26
 ``c_ecc_single``             Single-bit ECC error corrected                               32      32
 ``c_ecc_double``             Uncorrectable ECC error logged                               16      16
-``c_mask_write_all_locked``  Class mask write while an entry waits with every way locked  115     103
-``c_tracker_full``           All 32 tracker entries in use                                102126  131907
-``c_read_slots_full``        All 28 memory read slots in use                              5812    5737
-``c_pending_writes_full``    All 24 pending writes in use                                 8806    2776
-``c_read_after_write_wait``  Read of a line issued after its pending write's response     295     402
+``c_mask_write_all_locked``  Class mask write while an entry waits with every way locked  425     441
+``c_tracker_full``           All 32 tracker entries in use                                135751  176139
+``c_read_slots_full``        All 28 memory read slots in use                              5974    5910
+``c_pending_writes_full``    All 24 pending writes in use                                 8602    2694
+``c_read_after_write_wait``  Read of a line issued after its pending write's response     388     492
 ===========================  ===========================================================  ======  ======
 
-45 of the 46 cover points were hit in that run. ``c_park_snpq`` was missed,
-because no run filled the snoop job queue while a further pass needed it.
-``t_cover_noninc`` now holds the snoops of cores 0 to 3 while cores 4 to 7
-send ReadUnique requests to 64 lines of one slice that those cores share, so
-the next pass that needs a snoop job must park until room frees.
+All 46 cover points were hit. ``c_park_snpq``, the one point that the
+previous release's run missed, is reached by ``t_cover_noninc``, which holds
+the snoops of cores 0 to 3 while cores 4 to 7 send ReadUnique requests to 64
+lines of one slice that those cores share, so the next pass that needs a
+snoop job must park until room frees.
