@@ -181,7 +181,8 @@ runs each step.
 | Random regression, three tests, 50 seeds of 100,000 cycles in each build | every run passes | 55 of the 300 runs were made, seeds 1001 to 1009 of every test and build and one run of seed 1010, and all 55 passed (stopped for time, see known issues) | `make regress` |
 | Proofs | every task decides and passes | 37 of 37 pass, in three runs (see known issues) | `make formal` |
 | Protocol, credit and pipeline models | every run passes | 10 of 10 runs pass | `make model` |
-| Line and branch coverage of each RTL file | 90% | not measured on this RTL, the run did not finish (see known issues) | `make coverage` |
+| Line and branch coverage of each RTL file | 90% | every file with points at 90% or more, 99.6% of lines and 99.8% of branches in all; lowest hyl_filter_actions with 97.6% and 97.5% (run in parts, see known issues) | `make coverage` (doc/coverage.rst) |
+| Cover points of the test plan | every point hit | 46 of 46 | `make coverage` (doc/coverage.rst) |
 | Metadata per LLC line, inclusive | 56 bits | 45 bits | by construction (doc/design.rst) |
 | Metadata per filter entry, non-inclusive | 44 bits | 42 bits | by construction (doc/design.rst) |
 | Flops per slice | under 8,000 | 7,548 inclusive, 7,892 non-inclusive | `make synth` |
@@ -252,18 +253,21 @@ reason.
   order); those five passed in 139 to 404 s when run again at a load near
   30, and the three mutant proofs passed in a third run once their scripts
   were back.
-- `make coverage` has no figures for this RTL. A run was started on it and
-  ended after about 80 minutes, while its two testbench builds were still
-  compiling on a machine shared with the layout, the gate-level test and the
-  test suite, and it was not started again, for time. Its unit tests found
-  three failures that only Verilator showed (a Verilator fault in one
-  checker's generate loop, a race in the tracker bench and an I/O bridge
-  bench phase that never reached its burst limit), and the three benches
-  were fixed. On the previous release's RTL every RTL file reached 90% of
-  its lines and of its branches (99.5% and 99.6% in all) and 45 of the 46
-  cover points were hit (doc/coverage.rst). The build of the top-level
-  testbench in Verilator takes about an hour of C++ at the optimization the
-  script uses, which is what keeps the run out of reach here.
+- `make coverage` was run on this RTL in parts rather than as one command,
+  because each of its two top-level Verilator builds takes most of an hour.
+  The two builds were made with the script's own Verilator command, with
+  one added option that changed nothing in its output's layout, and its
+  compile rule, the script ran the unit tests and then the tests of each
+  build on them, and its report merged the data (doc/coverage.rst,
+  Results). The builds hold the testbench from before
+  t_order_set_wb_leave and t_order_noninc_wb_fill were added, so the one
+  passing run of those two (t_order_set_wb_leave/noninc) is not in the
+  figures, and the three known failures were not run. The other 203 runs
+  passed in Verilator. Three pieces of
+  hyl_filter_actions (non-inclusive build) were never reached: a
+  maintenance pass that is not its line's head, an Upgrade that the filter
+  answers with Comp on the owned-entry path, and a park of an entry that
+  holds an LLC way. No test has been written for them yet.
 - `make regress` ran 55 of its 300 runs on this RTL, for time and because
   the layout, coverage and test runs needed the memory. It was run in two
   parts from its own list, whose seeds are now the outer loop, and was
