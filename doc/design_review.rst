@@ -379,8 +379,10 @@ listed in the models document.
        memory handler's free writeback entries through the bind. The
        register block's unit test drives its bus race-free, so it runs in
        Verilator, and ``t_cover_noninc`` reaches the snoop-queue park.
-     - ``make coverage`` (not completed on the release RTL or on the
-       current one, README known issues)
+     - ``make coverage`` (on the current RTL, run in parts: every file at
+       90% or more of its lines and branches, 46 of 46 cover points,
+       three pieces of ``hyl_filter_actions`` unreached, README known
+       issues)
    * - 39
      - The random regression had not been run on the final RTL.
      - check that cannot run

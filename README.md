@@ -347,6 +347,12 @@ reason.
   t_uniform_hits. Whether either is equivalent is not known. Two faults of
   the read-data match were shown by argument, by the match's proofs run on
   the faulty copy and by a random run to change nothing at its ports.
+- The bound checkers take about 40% of the simulator's time and about 1 GB
+  of its memory in a top-level run (seen in t_stream_dirty and
+  t_maint_flush_saturated with and without them), spread over all of them.
+  The arbiter checker's bounded-wait assertion is implied by the
+  round-robin proof checker's, which is bound to the same arbiters, so
+  about 800 counters and assertions are checked twice.
 - The tracker's unit test prints its pass line even when a bound checker's
   assertion fired. The test still fails through the simulator's exit
   status, which is what `make test` reads.
