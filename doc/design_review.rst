@@ -388,8 +388,8 @@ listed in the models document.
      - check that cannot run
      - ``make regress`` runs three random tests on 50 seeds of 100,000
        cycles in both builds.
-     - ``make regress`` (all 300 runs pass on the release RTL, and the 55
-       runs made on the current RTL pass)
+     - ``make regress`` (all 300 runs pass on the release RTL, and the 96
+       runs made on the current RTL, seeds 1001 to 1016, pass)
    * - 40
      - The full design missed 2.5 ns by 311 and 266 ps after fan-out repair.
        The tracker put a 40-way line compare, an encoder and a second

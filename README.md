@@ -37,7 +37,8 @@ AXI4 slave, and software over APB. One clock near 400 MHz runs everything.
 
 This is release 1.0 of the block. Both builds implement the transactions,
 ordering rules, registers and ports of the specification
-(`doc/interface.rst`). The inclusive build keeps
+(`doc/interface.rst`), except the waiting order in three cases that tests
+show and that are listed under Known issues. The inclusive build keeps
 presence in the LLC tags, and the non-inclusive build keeps it in a snoop
 filter of 1,024 sets of 12 ways per slice, so that the LLC may drop lines
 the cores still hold. The ports and parameters are the same in both and are
@@ -46,14 +47,13 @@ measured it, and each was measured on this RTL unless its row says
 otherwise. Since the first release figures were taken, the slice's tracker
 and pass arbiter, the fabric's read-data match and the maintenance walker
 have been restructured for timing, and the tracker, tag pipeline and slice
-files split. `make test`, `make formal`, `make model`, `make pnr` and
-`make gate-test` were run on this RTL. `make synth` was run on it before a
-last change that moved two functions into a shared include, `make regress`
-ran 55 of its 300 runs, and `make coverage` did not finish. Their rows say
-so. What does not work, what misses its target and what was not run on this
-RTL is listed under Known issues. The clock at 2.5 ns is missed in
-synthesis by 427 ps (inclusive) and 322 ps (non-inclusive) after fan-out
-repair, while one slice at reduced capacity meets it after layout.
+files split. `make test`, `make synth`, `make formal`, `make model`,
+`make pnr`, `make gate-test` and `make coverage` (in parts) were run on this
+RTL, and `make regress` made 96 of its 300 runs. What does not
+work, what misses its target and what was not run on this RTL is listed
+under Known issues. The clock at 2.5 ns is missed in synthesis by 427 ps
+(inclusive) and 322 ps (non-inclusive) after fan-out repair, while one
+slice at reduced capacity meets it after layout.
 
 ## Features
 
@@ -178,7 +178,7 @@ runs each step.
 | I/O writes, stream of full-line bursts, bytes per cycle | none set | 13.07 (40.8% of the port), both builds | `make test` (t_io_bandwidth) |
 | Whole-cache flush under saturating core and I/O traffic, cycles | the specification's walk bound (17.1 M inclusive, 31.2 M non-inclusive in the test) | 63,563 inclusive, 111,443 non-inclusive | `make test` (t_maint_flush_saturated) |
 | One-line range flush, cycles | none set | 73, both builds | `make test` (t_maint_range_addr) |
-| Random regression, three tests, 50 seeds of 100,000 cycles in each build | every run passes | 55 of the 300 runs were made, seeds 1001 to 1009 of every test and build and one run of seed 1010, and all 55 passed (stopped for time, see known issues) | `make regress` |
+| Random regression, three tests, 50 seeds of 100,000 cycles in each build | every run passes | 96 of the 300 runs were made, seeds 1001 to 1016 of every test and build, and all 96 passed (stopped for time, see known issues) | `make regress` |
 | Proofs | every task decides and passes | 37 of 37 pass, in three runs (see known issues) | `make formal` |
 | Protocol, credit and pipeline models | every run passes | 10 of 10 runs pass | `make model` |
 | Line and branch coverage of each RTL file | 90% | every file with points at 90% or more, 99.6% of lines and 99.8% of branches in all; lowest hyl_filter_actions with 97.6% and 97.5% (run in parts, see known issues) | `make coverage` (doc/coverage.rst) |
@@ -268,10 +268,13 @@ reason.
   maintenance pass that is not its line's head, an Upgrade that the filter
   answers with Comp on the owned-entry path, and a park of an entry that
   holds an LLC way. No test has been written for them yet.
-- `make regress` ran 55 of its 300 runs on this RTL, for time and because
-  the layout, coverage and test runs needed the memory. It was run in two
-  parts from its own list, whose seeds are now the outer loop, and was
-  stopped twice. All 55 runs passed. On the release RTL all 300 passed.
+- `make regress` made 96 of its 300 runs on this RTL, seeds 1001 to 1016 of
+  every test and build, and all 96 passed. It was run in parts (seeds 1001
+  to 1009 first, then `REGRESS_FIRST_SEED=1010 REGRESS_SEEDS=41`), each
+  stopped for time, because the coverage builds, synthesis and the test
+  command needed the machine. At about two minutes of one core for each
+  run, the remaining 204 runs need some seven hours of one core. On the
+  release RTL all 300 runs passed.
 - Models: the message model runs the I/O bridge and maintenance only with
   two cores, each in a run of its own, and checks one clean or flush
   transaction on the line rather than the walk. The credit model has two
