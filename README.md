@@ -294,19 +294,18 @@ reason.
   and commit passes sometimes reserve a data bank they do not use.
 - The whole-cache flush and threshold tests run one to seven minutes each,
   because a walk by sets makes 16,384 or 28,672 visits a slice. The test
-  command now runs 205 tests and 96 mutant rows, against 195 and 48 when
-  it last took 29 minutes, so it is expected to miss the 30 minutes it aims
-  at on eight cores. Its time on a free machine was not measured. Its one
-  run here shared the machine with the layout, the gate-level test and the
-  coverage builds at a load average of 60 to 75: lint and the tests took 59
-  minutes, every test passed but t_maint_flush_saturated/noninc, which
-  reached the 600 s limit, and the run stopped there. That test passed in
-  386 s when run again on the quieter machine. On the final tree lint,
-  elab and formal-quick (28 of 28) passed, every mutant row ran (91 killed,
-  and the five proved rows survived as equivalent), and the tests
-  changed since that run passed: tb_tracker, tb_fabric, tb_io_bridge, and
-  t_smoke, t_random_shared, t_ddat_hotspot and t_ddat_mixed for the changed
-  fabric checker.
+  command (`.ci/run` on a clean clone of this tree, before the last
+  documentation commits) passed in 42 minutes on eight cores, against the
+  30 minutes it aims at: lint and the 208 tests took 35 minutes, elab about
+  one, the 96 mutant rows four (91 killed, and the five proved rows
+  survived as equivalent) and formal-quick three (28 of 28). The machine
+  was shared with the last coverage tests for its first ten minutes and
+  with three regression jobs for its first 32, so its time on a free
+  machine was not measured. Two changes shortened it from the previous
+  run, which timed out at its longest test: the tests start longest first,
+  and each simulator run is held to one helper thread, which took the
+  user time of a top-level test down by about a third. The bound checkers
+  take about 40% of a top-level test's simulation time (see below).
 - After the split, hyl_tracker.v (about 1,000 lines), hyl_tag_pipe.v
   (850), hyl_slice.v (720) and hyl_slice_pipe.v (630) are still over
   600 lines, mostly port lists, wire declarations and instance connections.
