@@ -294,7 +294,7 @@ reason.
   and commit passes sometimes reserve a data bank they do not use.
 - The whole-cache flush and threshold tests run one to seven minutes each,
   because a walk by sets makes 16,384 or 28,672 visits a slice. The test
-  command (`.ci/run` on a clean clone of this tree, before the last
+  command (the CI script on a clean clone of this tree, before the last
   documentation commits) passed in 42 minutes on eight cores, against the
   30 minutes it aims at: lint and the 208 tests took 35 minutes, elab about
   one, the 96 mutant rows four (91 killed, and the five proved rows
