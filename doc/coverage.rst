@@ -73,8 +73,8 @@ File                               Lines      Code
 ``include/hyl_sram_macros.vh``     10-127     Macro choice and tiling of the RAM wrappers
 ``common/hyl_secded_enc.v``        14-39      Hsiao check matrix
 ``common/hyl_secded_dec.v``        18-43      Check matrix of the decoder
-``slice/hyl_presence.v``           58         ``default`` of the mode, which both users
-                                              drive only with the six ``MODE_`` values
+``slice/hyl_presence.v``           51         ``default`` of the mode, which both users
+                                              drive only with the six ``HYL_PMODE_`` values
 ``slice/hyl_maint_walker.v``       276, 277   ``default`` of the two-bit walker state,
                                               which has four named states
 ``io/hyl_io_write.v``              491, 492   ``default`` of a slot state, which is only

@@ -36,7 +36,8 @@ Tag pipeline      ``hyl_tag_pipe``, ``hyl_tag_arb``,        Pass arbitration, ta
                   ``hyl_tag_front``, ``hyl_tag_lookup``,    compare, decide, write, victim re-read
                   ``hyl_tag_write``
 Replacement       ``hyl_repl``                              RRPV update, DRRIP selector, victim choice
-Coherence engine  ``hyl_coh_engine``, ``hyl_presence``      Action per pass, presence update, snoop job queue
+Coherence engine  ``hyl_coh_engine``, ``hyl_coh_decode``,   Action per pass, presence update, snoop job queue
+                  ``hyl_presence``
 Snoop filter      ``hyl_snoop_filter``                      Private-line presence of the non-inclusive build
 Data array        ``hyl_data_array``                        Four SECDED banks of line data
 Data buffer       ``hyl_data_buffer``                       48 line slots in register-file macros
@@ -337,6 +338,15 @@ PARK      Entry waits in a queue (``a_retry_ok`` marks retryable reasons)
 DONE      Victim data is in the buffer, or the presence fix is done
 NOP       Not the line's head, the entry waits in its line list
 ========  ====================================================================
+
+Both builds' tables take the requester and presence decode from
+``hyl_coh_decode``: the requester's bit, the other holders, the owner and
+their count, the opcode, the request's own snoops (targets, the primary
+target and its opcode, the response count), the snoops of a maintenance
+transaction, and the granted state and presence mode with and without
+snoops. The inclusive table feeds it the LLC tag's presence and the
+non-inclusive one the snoop filter's, and each table keeps only the rows
+that differ between the builds, such as the filter and way writes.
 
 The pass kinds map onto the specification's transaction table
 ("Transaction table") as follows. A ``REQ`` pass that hits grants at once

@@ -227,4 +227,31 @@
 `define HYL_WAIT_SNPQ 2'd2
 `define HYL_POS_W 6
 
+// Presence update of a transaction (hyl_presence)
+`define HYL_PMODE_W 3
+`define HYL_PMODE_KEEP 3'd0
+`define HYL_PMODE_EXCL 3'd1
+`define HYL_PMODE_SHARE 3'd2
+`define HYL_PMODE_OWNER_SHARE 3'd3
+`define HYL_PMODE_REMOVE 3'd4
+`define HYL_PMODE_CLEAR 3'd5
+
+// Replacement state update of a pass
+`define HYL_REPL_OP_HIT 2'd0
+`define HYL_REPL_OP_VICTIM 2'd1
+`define HYL_REPL_OP_FILL 2'd2
+
+// Non-inclusive build: an entry's filter state, the filter way and the LLC
+// way that the write stage takes
+`define HYL_SF_NONE 2'd0
+`define HYL_SF_OWN 2'd1
+`define HYL_SF_REDO 2'd2
+`define HYL_SF_EVICT 2'd3
+`define HYL_SFW_OWN 2'd0
+`define HYL_SFW_HIT 2'd1
+`define HYL_SFW_VICTIM 2'd2
+`define HYL_WAYSEL_PASS 2'd0
+`define HYL_WAYSEL_VICTIM 2'd1
+`define HYL_WAYSEL_HELD 2'd2
+
 `endif

@@ -118,17 +118,6 @@ module hyl_coh_engine #(
     output wire                              snoop_sent
 );
 
-  localparam [1:0] REPL_HIT = 2'd0;
-  localparam [1:0] REPL_VICTIM = 2'd1;
-  localparam [1:0] REPL_FILL = 2'd2;
-
-  localparam [2:0] MODE_KEEP = 3'd0;
-  localparam [2:0] MODE_EXCL = 3'd1;
-  localparam [2:0] MODE_SHARE = 3'd2;
-  localparam [2:0] MODE_OWNER_SHARE = 3'd3;
-  localparam [2:0] MODE_REMOVE = 3'd4;
-  localparam [2:0] MODE_CLEAR = 3'd5;
-
   localparam QUEUE_DEPTH = 4;
   localparam JOB_W = `HYL_NUM_CORES + 1 + `HYL_CORE_W + 2 + `HYL_LINE_W + `HYL_ENTRY_W;
   localparam [2:0] QUEUE_FULL = 3'd4;
@@ -138,48 +127,89 @@ module hyl_coh_engine #(
 
   generate
     if (INCLUSIVE != 0) begin : g_inclusive_table
-      // Requester as a core bit
-      wire is_core = !d_agent[`HYL_AGENT_W-1];
-      wire [`HYL_CORE_W-1:0] req_id = d_agent[`HYL_CORE_W-1:0];
-      wire [`HYL_NUM_CORES-1:0] req_bit = is_core ? ({{(`HYL_NUM_CORES - 1) {1'b0}}, 1'b1} << req_id) :
-          {`HYL_NUM_CORES{1'b0}};
-      wire [`HYL_NUM_CORES-1:0] others = d_cv & ~req_bit;
-      wire any_other = others != {`HYL_NUM_CORES{1'b0}};
-      wire present = (d_cv & req_bit) != {`HYL_NUM_CORES{1'b0}};
-      wire fwd_other = others[d_fwd];
-      wire owner_case = d_excl && any_other;
+      wire [`HYL_NUM_CORES-1:0] req_bit;
+      wire [`HYL_CORE_W-1:0] req_id;
+      wire [`HYL_NUM_CORES-1:0] others;
+      wire any_other;
+      wire present;
+      wire owner_case;
+      wire [`HYL_CORE_W-1:0] owner_id;
+      wire [3:0] other_count;
+      wire is_read_shared;
+      wire is_upgrade;
+      wire is_writeback;
+      wire is_io_read;
+      wire is_io_full;
+      wire is_io_write;
+      wire upgrade_comp;
+      wire is_maint;
+      wire maint_flush;
+      wire maint_snoop;
+      wire own_snoop;
+      wire [`HYL_NUM_CORES-1:0] own_targets;
+      wire own_primary_valid;
+      wire [`HYL_CORE_W-1:0] own_primary;
+      wire [1:0] own_primary_op;
+      wire [3:0] own_count;
+      wire maint_primary_valid;
+      wire [1:0] maint_primary_op;
+      wire [3:0] maint_count;
+      wire [1:0] now_grant;
+      wire [`HYL_PMODE_W-1:0] now_pmode;
+      wire [1:0] shared_grant;
+      wire [`HYL_PMODE_W-1:0] shared_pmode;
+      wire [1:0] snp_grant;
+      wire [`HYL_PMODE_W-1:0] snp_pmode;
 
-      // Owner as an index and the number of other holders
-      reg [`HYL_CORE_W-1:0] owner_id;
-      reg [3:0] other_count;
+      hyl_coh_decode u_decode (
+          .agent              (d_agent),
+          .op                 (d_op),
+          .cv                 (d_cv),
+          .excl               (d_excl),
+          .fwd                (d_fwd),
+          .snp_data           (d_snp_data),
+          .snp_dirty          (d_snp_dirty),
+          .snp_kept           (d_snp_kept),
+          .req_bit            (req_bit),
+          .req_id             (req_id),
+          .others             (others),
+          .any_other          (any_other),
+          .present            (present),
+          .owner_case         (owner_case),
+          .owner_id           (owner_id),
+          .other_count        (other_count),
+          .is_read_shared     (is_read_shared),
+          .is_upgrade         (is_upgrade),
+          .is_writeback       (is_writeback),
+          .is_io_read         (is_io_read),
+          .is_io_full         (is_io_full),
+          .is_io_write        (is_io_write),
+          .upgrade_comp       (upgrade_comp),
+          .is_maint           (is_maint),
+          .maint_flush        (maint_flush),
+          .maint_snoop        (maint_snoop),
+          .own_snoop          (own_snoop),
+          .own_targets        (own_targets),
+          .own_primary_valid  (own_primary_valid),
+          .own_primary        (own_primary),
+          .own_primary_op     (own_primary_op),
+          .own_count          (own_count),
+          .maint_primary_valid(maint_primary_valid),
+          .maint_primary_op   (maint_primary_op),
+          .maint_count        (maint_count),
+          .now_grant          (now_grant),
+          .now_pmode          (now_pmode),
+          .shared_grant       (shared_grant),
+          .shared_pmode       (shared_pmode),
+          .snp_grant          (snp_grant),
+          .snp_pmode          (snp_pmode)
+      );
 
-      always @(*) begin
-        owner_id    = {`HYL_CORE_W{1'b0}};
-        other_count = 4'd0;
-        for (core = `HYL_NUM_CORES - 1; core >= 0; core = core - 1) begin
-          if (others[core]) begin
-            owner_id    = core[`HYL_CORE_W-1:0];
-            other_count = other_count + 1'b1;
-          end
-        end
-      end
-
-      wire is_read_shared = d_op == `HYL_REQ_READ_SHARED;
-      wire is_upgrade = d_op == `HYL_REQ_UPGRADE;
-      wire is_writeback = d_op[1:0] == `HYL_URSP_WRITE_BACK;
-      wire is_io_read = d_op == `HYL_REQ_IO_READ;
-      wire is_io_full = d_op == `HYL_REQ_IO_WRITE_FULL;
-      wire is_io_write = is_io_full || (d_op == `HYL_REQ_IO_WRITE_PART);
-
-      // Maintenance: a clean snoops an exclusive owner with SnpOnce, a flush
-      // invalidates every holder, and dirty data of either goes to memory
-      wire is_maint = d_agent == `HYL_MAINT_AGENT;
-      wire maint_flush = d_op == `HYL_REQ_MAINT_FLUSH;
-      wire maint_snoop = maint_flush ? any_other : owner_case;
+      // Dirty data of a maintenance transaction goes to memory
       wire maint_wb = d_dirty_bit || owner_case;
 
       // Presence after the transaction
-      reg [2:0] pmode;
+      reg [`HYL_PMODE_W-1:0] pmode;
 
       hyl_presence u_presence (
           .cv_in       (d_cv),
@@ -210,7 +240,7 @@ module hyl_coh_engine #(
         a_tag_new           = 1'b0;
         a_tag_valid         = d_valid_bit;
         a_tag_dirty         = d_dirty_bit;
-        pmode               = MODE_KEEP;
+        pmode               = `HYL_PMODE_KEEP;
         a_snoop             = 1'b0;
         a_snp_targets       = others;
         a_snp_primary_valid = 1'b0;
@@ -223,7 +253,7 @@ module hyl_coh_engine #(
         a_need_snpq         = 1'b0;
         a_mem_read          = 1'b0;
         a_repl_valid        = 1'b0;
-        a_repl_op           = REPL_HIT;
+        a_repl_op           = `HYL_REPL_OP_HIT;
 
         case (d_kind)
           `HYL_PASS_REQ: begin
@@ -239,19 +269,17 @@ module hyl_coh_engine #(
               a_act    = `HYL_ACT_GRANT;
               a_commit = 1'b1;
               if (d_hit && (maint_snoop || maint_wb)) begin
-                a_act        = `HYL_ACT_MISS;
-                a_commit     = 1'b0;
-                a_lock       = 1'b1;
-                a_vict       = 1'b1;
-                a_vict_dirty = d_dirty_bit;
-                a_need_wb    = maint_wb;
-                a_snoop      = maint_snoop;
-                a_need_snpq  = maint_snoop;
-                a_snp_count  = maint_snoop ? other_count : 4'd0;
-                if (!maint_flush) begin
-                  a_snp_primary_valid = 1'b1;
-                  a_snp_primary_op    = `HYL_SNP_ONCE;
-                end
+                a_act               = `HYL_ACT_MISS;
+                a_commit            = 1'b0;
+                a_lock              = 1'b1;
+                a_vict              = 1'b1;
+                a_vict_dirty        = d_dirty_bit;
+                a_need_wb           = maint_wb;
+                a_snoop             = maint_snoop;
+                a_need_snpq         = maint_snoop;
+                a_snp_primary_valid = maint_primary_valid;
+                a_snp_primary_op    = maint_primary_op;
+                a_snp_count         = maint_count;
               end else if (d_hit) begin
                 a_tag_write = 1'b1;
                 a_tag_valid = !maint_flush;
@@ -285,55 +313,25 @@ module hyl_coh_engine #(
                   a_comp     = is_io_full;
                   a_llc_read = !is_io_full;
                 end
-              end else if (is_upgrade && present) begin
-                if (any_other) begin
-                  a_act       = `HYL_ACT_SNOOP;
-                  a_snoop     = 1'b1;
-                  a_need_snpq = 1'b1;
-                  a_comp      = 1'b1;
-                end else begin
-                  a_act       = `HYL_ACT_GRANT;
-                  a_grant     = `HYL_GRANT_E;
-                  a_comp      = 1'b1;
-                  a_commit    = 1'b1;
-                  a_tag_write = 1'b1;
-                  pmode       = MODE_EXCL;
-                end
-              end else if (is_read_shared) begin
-                if (owner_case || (any_other && fwd_other)) begin
-                  a_act               = `HYL_ACT_SNOOP;
-                  a_snoop             = 1'b1;
-                  a_need_snpq         = 1'b1;
-                  a_snp_targets       = owner_case ? others : others & req_bit_of(d_fwd);
-                  a_snp_primary_valid = 1'b1;
-                  a_snp_primary       = owner_case ? owner_id : d_fwd;
-                  a_snp_primary_op    = `HYL_SNP_SHARED;
-                  a_snp_count         = 4'd1;
-                end else begin
-                  a_act       = `HYL_ACT_GRANT;
-                  a_grant     = any_other ? `HYL_GRANT_F : `HYL_GRANT_E;
-                  a_llc_read  = 1'b1;
-                  a_commit    = 1'b1;
-                  a_tag_write = 1'b1;
-                  pmode       = MODE_SHARE;
-                end
+              end else if (own_snoop) begin
+                // An Upgrade of a present copy is answered with Comp after its snoops
+                a_act               = `HYL_ACT_SNOOP;
+                a_snoop             = 1'b1;
+                a_need_snpq         = 1'b1;
+                a_comp              = upgrade_comp;
+                a_snp_targets       = own_targets;
+                a_snp_primary_valid = own_primary_valid;
+                a_snp_primary       = own_primary;
+                a_snp_primary_op    = own_primary_op;
+                a_snp_count         = own_count;
               end else begin
-                // ReadUnique, or an Upgrade whose copy was invalidated meanwhile
-                if (any_other) begin
-                  a_act               = `HYL_ACT_SNOOP;
-                  a_snoop             = 1'b1;
-                  a_need_snpq         = 1'b1;
-                  a_snp_primary_valid = d_excl || fwd_other;
-                  a_snp_primary       = d_excl ? owner_id : d_fwd;
-                  a_snp_primary_op    = `HYL_SNP_UNIQUE;
-                end else begin
-                  a_act       = `HYL_ACT_GRANT;
-                  a_grant     = `HYL_GRANT_E;
-                  a_llc_read  = 1'b1;
-                  a_commit    = 1'b1;
-                  a_tag_write = 1'b1;
-                  pmode       = MODE_EXCL;
-                end
+                a_act       = `HYL_ACT_GRANT;
+                a_grant     = now_grant;
+                a_comp      = upgrade_comp;
+                a_llc_read  = !upgrade_comp;
+                a_commit    = 1'b1;
+                a_tag_write = 1'b1;
+                pmode       = now_pmode;
               end
             end else if (is_io_read) begin
               // No core holds a line the LLC misses, and an I/O read allocates nothing
@@ -350,7 +348,7 @@ module hyl_coh_engine #(
               a_lock       = 1'b1;
               a_mem_read   = !is_io_full;
               a_repl_valid = 1'b1;
-              a_repl_op    = REPL_VICTIM;
+              a_repl_op    = `HYL_REPL_OP_VICTIM;
               a_vict       = d_vict_valid && (d_vict_dirty || !d_vict_empty);
               a_vict_dirty = d_vict_valid && d_vict_dirty;
               a_need_wb    = d_vict_valid && (d_vict_dirty || (!d_vict_empty && d_vict_excl));
@@ -370,7 +368,7 @@ module hyl_coh_engine #(
               a_commit = 1'b1;
               if (d_hit) begin
                 a_tag_write = 1'b1;
-                pmode       = MODE_REMOVE;
+                pmode       = `HYL_PMODE_REMOVE;
                 if (is_writeback && d_excl && present) begin
                   a_llc_write = 1'b1;
                   a_tag_dirty = 1'b1;
@@ -391,7 +389,7 @@ module hyl_coh_engine #(
             end else if (is_io_write) begin
               // Dirty data goes into the LLC before the answer, so IoCancel loses nothing
               a_commit   = 1'b0;
-              pmode      = MODE_CLEAR;
+              pmode      = `HYL_PMODE_CLEAR;
               a_comp     = is_io_full;
               a_deliver  = !is_io_full && d_snp_data;
               a_llc_read = !is_io_full && !d_snp_data;
@@ -402,20 +400,16 @@ module hyl_coh_engine #(
             end else if (is_upgrade && d_comp_mode) begin
               a_grant = `HYL_GRANT_E;
               a_comp  = 1'b1;
-              pmode   = MODE_EXCL;
+              pmode   = `HYL_PMODE_EXCL;
             end else begin
+              // Dirty SnpShared data stays in the LLC, dirty SnpUnique data goes to the requester in M
               a_deliver  = d_snp_data;
               a_llc_read = !d_snp_data;
-              if (is_read_shared) begin
-                a_grant = (owner_case && !d_snp_kept) ? `HYL_GRANT_E : `HYL_GRANT_F;
-                pmode   = owner_case ? MODE_OWNER_SHARE : MODE_SHARE;
-                if (d_snp_data && d_snp_dirty) begin
-                  a_llc_write = 1'b1;
-                  a_tag_dirty = 1'b1;
-                end
-              end else begin
-                a_grant = (d_snp_data && d_snp_dirty) ? `HYL_GRANT_M : `HYL_GRANT_E;
-                pmode   = MODE_EXCL;
+              a_grant    = snp_grant;
+              pmode      = snp_pmode;
+              if (is_read_shared && d_snp_data && d_snp_dirty) begin
+                a_llc_write = 1'b1;
+                a_tag_dirty = 1'b1;
               end
             end
           end
@@ -442,7 +436,7 @@ module hyl_coh_engine #(
               a_tag_write = 1'b1;
               a_tag_valid = 1'b0;
               a_tag_dirty = 1'b0;
-              pmode       = MODE_CLEAR;
+              pmode       = `HYL_PMODE_CLEAR;
             end else begin
               a_commit     = 1'b1;
               a_lock       = 1'b1;
@@ -454,8 +448,8 @@ module hyl_coh_engine #(
               a_llc_write  = !d_fill_err;
               a_grant      = d_fill_err ? `HYL_GRANT_NONE : `HYL_GRANT_E;
               a_repl_valid = !d_fill_err;
-              a_repl_op    = REPL_FILL;
-              pmode        = MODE_EXCL;
+              a_repl_op    = `HYL_REPL_OP_FILL;
+              pmode        = `HYL_PMODE_EXCL;
             end
           end
 
@@ -471,7 +465,7 @@ module hyl_coh_engine #(
               a_commit    = 1'b1;
               a_lock      = 1'b1;
               a_tag_write = 1'b1;
-              pmode       = MODE_CLEAR;
+              pmode       = `HYL_PMODE_CLEAR;
               if (!d_comp_mode) begin
                 a_grant      = `HYL_GRANT_M;
                 a_llc_write  = 1'b1;
@@ -479,13 +473,13 @@ module hyl_coh_engine #(
                 a_tag_valid  = 1'b1;
                 a_tag_dirty  = 1'b1;
                 a_repl_valid = 1'b1;
-                a_repl_op    = d_valid_bit ? REPL_HIT : REPL_FILL;
+                a_repl_op    = d_valid_bit ? `HYL_REPL_OP_HIT : `HYL_REPL_OP_FILL;
               end
             end else begin
               // Drop the requester after an uncorrectable LLC read
               a_act       = `HYL_ACT_DONE;
               a_tag_write = 1'b1;
-              pmode       = MODE_REMOVE;
+              pmode       = `HYL_PMODE_REMOVE;
             end
           end
         endcase
@@ -504,6 +498,7 @@ module hyl_coh_engine #(
       assign a_commit_excl    = 1'b0;
       assign a_commit_dirty   = 1'b0;
 
+      wire unused_decode = &{1'b0, shared_grant, shared_pmode};
       wire unused_filter = &{
         1'b0,
         d_sf_hit,

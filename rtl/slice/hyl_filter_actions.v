@@ -93,83 +93,94 @@ module hyl_filter_actions (
     output wire                      a_commit_dirty
 );
 
-  localparam [1:0] REPL_HIT = 2'd0;
-  localparam [1:0] REPL_VICTIM = 2'd1;
-  localparam [1:0] REPL_FILL = 2'd2;
-
-  localparam [2:0] MODE_KEEP = 3'd0;
-  localparam [2:0] MODE_EXCL = 3'd1;
-  localparam [2:0] MODE_SHARE = 3'd2;
-  localparam [2:0] MODE_OWNER_SHARE = 3'd3;
-  localparam [2:0] MODE_REMOVE = 3'd4;
-
-  // Filter state of an entry, kept by the pipeline
-  localparam [1:0] SF_NONE = 2'd0;
-  localparam [1:0] SF_OWN = 2'd1;
-  localparam [1:0] SF_REDO = 2'd2;
-  localparam [1:0] SF_EVICT = 2'd3;
-
-  // Filter way for the write stage: the entry's own, the hit way, the victim
-  localparam [1:0] SFW_OWN = 2'd0;
-  localparam [1:0] SFW_HIT = 2'd1;
-  localparam [1:0] SFW_VICTIM = 2'd2;
-
-  // LLC way for the write stage: the pass's way (hit, held or the filter
-  // victim's), the replacement victim, or the way the entry holds
-  localparam [1:0] WAY_PASS = 2'd0;
-  localparam [1:0] WAY_VICTIM = 2'd1;
-  localparam [1:0] WAY_HELD = 2'd2;
-
   // Requester and presence
-  wire is_core = !d_agent[`HYL_AGENT_W-1];
-  wire [`HYL_CORE_W-1:0] req_id = d_agent[`HYL_CORE_W-1:0];
-  wire [`HYL_NUM_CORES-1:0] req_bit = is_core ? ({{(`HYL_NUM_CORES - 1) {1'b0}}, 1'b1} << req_id) :
-      {`HYL_NUM_CORES{1'b0}};
   wire [`HYL_NUM_CORES-1:0] presence = d_sf_hit ? d_cv : {`HYL_NUM_CORES{1'b0}};
   wire presence_excl = d_sf_hit && d_excl;
-  wire [`HYL_NUM_CORES-1:0] others = presence & ~req_bit;
-  wire any_other = others != {`HYL_NUM_CORES{1'b0}};
-  wire present = (presence & req_bit) != {`HYL_NUM_CORES{1'b0}};
-  wire fwd_other = others[d_fwd];
-  wire owner_case = presence_excl && any_other;
+  wire [`HYL_NUM_CORES-1:0] req_bit;
+  wire [`HYL_CORE_W-1:0] req_id;
+  wire [`HYL_NUM_CORES-1:0] others;
+  wire any_other;
+  wire present;
+  wire owner_case;
+  wire [`HYL_CORE_W-1:0] owner_id;
+  wire [3:0] other_count;
+  wire is_read_shared;
+  wire is_upgrade;
+  wire is_writeback;
+  wire is_io_read;
+  wire is_io_full;
+  wire is_io_write;
+  wire upgrade_comp;
+  wire is_maint;
+  wire maint_flush;
+  wire maint_snoop;
+  wire own_snoop;
+  wire [`HYL_NUM_CORES-1:0] own_targets;
+  wire own_primary_valid;
+  wire [`HYL_CORE_W-1:0] own_primary;
+  wire [1:0] own_primary_op;
+  wire [3:0] own_count;
+  wire maint_primary_valid;
+  wire [1:0] maint_primary_op;
+  wire [3:0] maint_count;
+  wire [1:0] now_grant;
+  wire [`HYL_PMODE_W-1:0] now_pmode;
+  wire [1:0] shared_grant;
+  wire [`HYL_PMODE_W-1:0] shared_pmode;
+  wire [1:0] snp_grant;
+  wire [`HYL_PMODE_W-1:0] snp_pmode;
 
-  reg [`HYL_CORE_W-1:0] owner_id;
-  reg [3:0] other_count;
-  integer core;
+  hyl_coh_decode u_decode (
+      .agent              (d_agent),
+      .op                 (d_op),
+      .cv                 (presence),
+      .excl               (presence_excl),
+      .fwd                (d_fwd),
+      .snp_data           (d_snp_data),
+      .snp_dirty          (d_snp_dirty),
+      .snp_kept           (d_snp_kept),
+      .req_bit            (req_bit),
+      .req_id             (req_id),
+      .others             (others),
+      .any_other          (any_other),
+      .present            (present),
+      .owner_case         (owner_case),
+      .owner_id           (owner_id),
+      .other_count        (other_count),
+      .is_read_shared     (is_read_shared),
+      .is_upgrade         (is_upgrade),
+      .is_writeback       (is_writeback),
+      .is_io_read         (is_io_read),
+      .is_io_full         (is_io_full),
+      .is_io_write        (is_io_write),
+      .upgrade_comp       (upgrade_comp),
+      .is_maint           (is_maint),
+      .maint_flush        (maint_flush),
+      .maint_snoop        (maint_snoop),
+      .own_snoop          (own_snoop),
+      .own_targets        (own_targets),
+      .own_primary_valid  (own_primary_valid),
+      .own_primary        (own_primary),
+      .own_primary_op     (own_primary_op),
+      .own_count          (own_count),
+      .maint_primary_valid(maint_primary_valid),
+      .maint_primary_op   (maint_primary_op),
+      .maint_count        (maint_count),
+      .now_grant          (now_grant),
+      .now_pmode          (now_pmode),
+      .shared_grant       (shared_grant),
+      .shared_pmode       (shared_pmode),
+      .snp_grant          (snp_grant),
+      .snp_pmode          (snp_pmode)
+  );
 
-  always @(*) begin
-    owner_id    = {`HYL_CORE_W{1'b0}};
-    other_count = 4'd0;
-    for (core = `HYL_NUM_CORES - 1; core >= 0; core = core - 1) begin
-      if (others[core]) begin
-        owner_id    = core[`HYL_CORE_W-1:0];
-        other_count = other_count + 1'b1;
-      end
-    end
-  end
-
-  wire is_read_shared = d_op == `HYL_REQ_READ_SHARED;
-  wire is_upgrade = d_op == `HYL_REQ_UPGRADE;
-  wire is_writeback = d_op[1:0] == `HYL_URSP_WRITE_BACK;
-  wire is_io_read = d_op == `HYL_REQ_IO_READ;
-  wire is_io_full = d_op == `HYL_REQ_IO_WRITE_FULL;
-  wire is_io_write = is_io_full || (d_op == `HYL_REQ_IO_WRITE_PART);
-  wire upgrade_comp = is_upgrade && present;
   wire owner_writeback = is_writeback && presence_excl && present;
 
-  // Maintenance: a clean snoops an exclusive owner with SnpOnce, a flush
-  // invalidates every holder, and dirty data of either goes to memory
-  wire is_maint = d_agent == `HYL_MAINT_AGENT;
-  wire maint_flush = d_op == `HYL_REQ_MAINT_FLUSH;
-  wire maint_snoop = maint_flush ? any_other : owner_case;
+  // Dirty data of a maintenance transaction goes to memory
   wire maint_wb = (d_hit && d_dirty_bit) || owner_case;
 
-  // Whether the table sends the request's own snoops
-  wire need_snoop = upgrade_comp ? any_other :
-      is_read_shared ? (owner_case || (any_other && fwd_other)) : any_other;
-
   // The filter entry holds our line, or is a way that this entry owns
-  wire owned = d_sf_state != SF_NONE;
+  wire owned = d_sf_state != `HYL_SF_NONE;
 
   // A miss overlaps its memory read with the filter victim's SnpInv unless
   // the victim is outside the LLC, held exclusive, and the way to fill is
@@ -182,7 +193,7 @@ module hyl_filter_actions (
   wire overlap = !d_hit && (d_sf_vict_in_llc || !d_sf_vict_excl || !fill_way_dirty);
 
   // Presence after the transaction
-  reg [2:0] pmode;
+  reg [`HYL_PMODE_W-1:0] pmode;
   reg err_grant;
   wire [`HYL_NUM_CORES-1:0] mode_cv;
   wire mode_excl;
@@ -230,7 +241,7 @@ module hyl_filter_actions (
     a_tag_new           = 1'b0;
     a_tag_valid         = d_valid_bit;
     a_tag_dirty         = d_dirty_bit;
-    pmode               = MODE_KEEP;
+    pmode               = `HYL_PMODE_KEEP;
     err_grant           = 1'b0;
     a_snoop             = 1'b0;
     a_snp_targets       = others;
@@ -244,15 +255,15 @@ module hyl_filter_actions (
     a_need_snpq         = 1'b0;
     a_mem_read          = 1'b0;
     a_repl_valid        = 1'b0;
-    a_repl_op           = REPL_HIT;
+    a_repl_op           = `HYL_REPL_OP_HIT;
     a_sf_write          = 1'b0;
     a_sf_clear          = 1'b0;
     a_sf_touch          = 1'b0;
     a_sf_reread         = 1'b0;
-    a_sf_way_sel        = SFW_OWN;
+    a_sf_way_sel        = `HYL_SFW_OWN;
     a_sf_state_write    = 1'b0;
-    a_sf_state          = SF_OWN;
-    a_way_sel           = WAY_PASS;
+    a_sf_state          = `HYL_SF_OWN;
+    a_way_sel           = `HYL_WAYSEL_PASS;
     a_vw_claim          = 1'b0;
     decide              = 1'b0;
     park                = 1'b0;
@@ -268,20 +279,18 @@ module hyl_filter_actions (
           a_act      = `HYL_ACT_PARK;
           a_retry_ok = 1'b1;
         end else if (maint_snoop || maint_wb) begin
-          a_act            = `HYL_ACT_MISS;
-          a_lock           = d_hit;
-          a_vict           = 1'b1;
-          a_vict_dirty     = d_hit && d_dirty_bit;
-          a_need_wb        = maint_wb;
-          a_snoop          = maint_snoop;
-          a_need_snpq      = maint_snoop;
-          a_snp_count      = maint_snoop ? other_count : 4'd0;
-          a_sf_state_write = d_sf_hit;
-          a_sf_way_sel     = SFW_HIT;
-          if (!maint_flush) begin
-            a_snp_primary_valid = 1'b1;
-            a_snp_primary_op    = `HYL_SNP_ONCE;
-          end
+          a_act               = `HYL_ACT_MISS;
+          a_lock              = d_hit;
+          a_vict              = 1'b1;
+          a_vict_dirty        = d_hit && d_dirty_bit;
+          a_need_wb           = maint_wb;
+          a_snoop             = maint_snoop;
+          a_need_snpq         = maint_snoop;
+          a_snp_primary_valid = maint_primary_valid;
+          a_snp_primary_op    = maint_primary_op;
+          a_snp_count         = maint_count;
+          a_sf_state_write    = d_sf_hit;
+          a_sf_way_sel        = `HYL_SFW_HIT;
         end else begin
           // Nothing to snoop or write: a flush drops a clean LLC copy at once
           a_act       = `HYL_ACT_GRANT;
@@ -293,7 +302,7 @@ module hyl_filter_actions (
       end
 
       `HYL_PASS_SNPDONE: begin
-        if ((d_sf_state == SF_EVICT) && d_comp_mode) begin
+        if ((d_sf_state == `HYL_SF_EVICT) && d_comp_mode) begin
           // Home pass of a victim that has answered while the memory read is
           // out. Dirty data moves from the writeback buffer slot into the
           // victim's own LLC way, which stays locked and which no fill
@@ -305,9 +314,9 @@ module hyl_filter_actions (
           a_tag_write      = d_snp_data && d_snp_dirty;
           a_tag_valid      = 1'b1;
           a_tag_dirty      = 1'b1;
-          a_way_sel        = WAY_HELD;
+          a_way_sel        = `HYL_WAYSEL_HELD;
           a_sf_state_write = 1'b1;
-        end else if (d_sf_state == SF_EVICT) begin
+        end else if (d_sf_state == `HYL_SF_EVICT) begin
           // The victim's holders have answered. Dirty data means an exclusive
           // victim whose line sits in the LLC way this pass selected.
           a_sf_state_write = 1'b1;
@@ -315,8 +324,8 @@ module hyl_filter_actions (
             // No data slot on this pass: the fill pass places the data
             a_act      = `HYL_ACT_MISS;
             a_lock     = 1'b1;
-            a_way_sel  = WAY_HELD;
-            a_sf_state = SF_EVICT;
+            a_way_sel  = `HYL_WAYSEL_HELD;
+            a_sf_state = `HYL_SF_EVICT;
           end else if (d_snp_data && d_snp_dirty) begin
             a_sf_write  = 1'b1;
             a_sf_clear  = 1'b1;
@@ -327,8 +336,8 @@ module hyl_filter_actions (
             a_act       = `HYL_ACT_SNOOP;
             a_snp_count = 4'd0;
             a_lock      = 1'b1;
-            a_way_sel   = WAY_HELD;
-            a_sf_state  = SF_REDO;
+            a_way_sel   = `HYL_WAYSEL_HELD;
+            a_sf_state  = `HYL_SF_REDO;
           end else if (is_io_write) begin
             // The entry was the I/O write's own line, so the pass that decides
             // must look it up again
@@ -337,14 +346,14 @@ module hyl_filter_actions (
             a_act       = `HYL_ACT_SNOOP;
             a_snp_count = 4'd0;
             a_lock      = 1'b1;
-            a_way_sel   = WAY_HELD;
-            a_sf_state  = SF_REDO;
+            a_way_sel   = `HYL_WAYSEL_HELD;
+            a_sf_state  = `HYL_SF_REDO;
           end else begin
             a_sf_write = 1'b1;
             a_sf_clear = 1'b1;
             decide     = 1'b1;
           end
-        end else if (d_sf_state == SF_REDO) begin
+        end else if (d_sf_state == `HYL_SF_REDO) begin
           decide = 1'b1;
         end else if (is_io_read) begin
           // SnpOnce answered: the owner's data, the LLC way held, or memory
@@ -366,13 +375,13 @@ module hyl_filter_actions (
           // FILL pass that follows grants from the slot and drops the way.
           a_act            = `HYL_ACT_MISS;
           a_lock           = 1'b1;
-          a_way_sel        = WAY_HELD;
+          a_way_sel        = `HYL_WAYSEL_HELD;
           a_llc_write      = 1'b1;
           a_vict           = 1'b1;
           a_vict_dirty     = 1'b1;
           a_need_wb        = 1'b1;
           a_sf_state_write = 1'b1;
-          a_sf_state       = SF_REDO;
+          a_sf_state       = `HYL_SF_REDO;
         end else begin
           // Own snoops answered
           a_act            = `HYL_ACT_GRANT;
@@ -386,28 +395,20 @@ module hyl_filter_actions (
             a_lock  = 1'b0;
             a_grant = `HYL_GRANT_E;
             a_comp  = 1'b1;
-            pmode   = MODE_EXCL;
+            pmode   = `HYL_PMODE_EXCL;
           end else begin
             // A failed fill left the way invalid, and the slot holds the error data
             a_deliver  = d_snp_data || !d_valid_bit;
             a_llc_read = !d_snp_data && d_valid_bit;
             err_grant  = !d_snp_data && !d_valid_bit;
-            if (is_read_shared) begin
-              a_grant = (owner_case && !d_snp_kept) ? `HYL_GRANT_E : `HYL_GRANT_F;
-              pmode   = owner_case ? MODE_OWNER_SHARE : MODE_SHARE;
-              if (d_snp_data && d_snp_dirty) begin
-                a_llc_write = 1'b1;
-                a_tag_write = 1'b1;
-                a_tag_new   = !d_valid_bit;
-                a_tag_valid = 1'b1;
-                a_tag_dirty = 1'b1;
-              end
-            end else begin
-              a_grant = (d_snp_data && d_snp_dirty) ? `HYL_GRANT_M : `HYL_GRANT_E;
-              pmode   = MODE_EXCL;
-            end
-            if (err_grant) begin
-              a_grant = `HYL_GRANT_NONE;
+            a_grant    = err_grant ? `HYL_GRANT_NONE : snp_grant;
+            pmode      = snp_pmode;
+            if (is_read_shared && d_snp_data && d_snp_dirty) begin
+              a_llc_write = 1'b1;
+              a_tag_write = 1'b1;
+              a_tag_new   = !d_valid_bit;
+              a_tag_valid = 1'b1;
+              a_tag_dirty = 1'b1;
             end
           end
         end
@@ -427,13 +428,13 @@ module hyl_filter_actions (
           a_llc_write  = d_holds && !maint_flush && d_snp_data && d_snp_dirty;
           a_sf_write   = maint_flush && d_sf_hit;
           a_sf_clear   = 1'b1;
-          a_sf_way_sel = SFW_HIT;
+          a_sf_way_sel = `HYL_SFW_HIT;
         end else if (is_io_read) begin
           a_act     = `HYL_ACT_GRANT;
           a_lock    = 1'b0;
           a_commit  = 1'b1;
           a_deliver = 1'b1;
-        end else if (is_io_write && (d_sf_state != SF_EVICT)) begin
+        end else if (is_io_write && (d_sf_state != `HYL_SF_EVICT)) begin
           // The victim way stays empty and held until IoCommit or IoCancel
           a_act       = `HYL_ACT_GRANT;
           a_comp      = is_io_full;
@@ -441,7 +442,7 @@ module hyl_filter_actions (
           a_tag_write = 1'b1;
           a_tag_valid = 1'b0;
           a_tag_dirty = 1'b0;
-        end else if (d_sf_state == SF_REDO) begin
+        end else if (d_sf_state == `HYL_SF_REDO) begin
           // A ReadShared whose dirty snoop data has gone to memory
           a_act            = `HYL_ACT_GRANT;
           a_commit         = 1'b1;
@@ -452,9 +453,9 @@ module hyl_filter_actions (
           a_sf_write       = 1'b1;
           a_sf_touch       = 1'b1;
           a_sf_state_write = 1'b1;
-          a_grant          = (owner_case && !d_snp_kept) ? `HYL_GRANT_E : `HYL_GRANT_F;
-          pmode            = owner_case ? MODE_OWNER_SHARE : MODE_SHARE;
-        end else if (d_sf_state == SF_EVICT) begin
+          a_grant          = shared_grant;
+          pmode            = shared_pmode;
+        end else if (d_sf_state == `HYL_SF_EVICT) begin
           // The victim is settled: its dirty data either went to memory or
           // comes from this entry's slot into the victim's own LLC way
           a_sf_write       = 1'b1;
@@ -465,9 +466,9 @@ module hyl_filter_actions (
           a_tag_dirty      = 1'b1;
           a_act            = `HYL_ACT_SNOOP;
           a_snp_count      = 4'd0;
-          a_way_sel        = WAY_HELD;
+          a_way_sel        = `HYL_WAYSEL_HELD;
           a_sf_state_write = 1'b1;
-          a_sf_state       = SF_REDO;
+          a_sf_state       = `HYL_SF_REDO;
         end else begin
           // Demand fill, then the request's own snoops or its grant
           a_tag_write  = 1'b1;
@@ -476,42 +477,30 @@ module hyl_filter_actions (
           a_tag_dirty  = 1'b0;
           a_llc_write  = !d_fill_err;
           a_repl_valid = !d_fill_err;
-          a_repl_op    = REPL_FILL;
-          if (need_snoop) begin
+          a_repl_op    = `HYL_REPL_OP_FILL;
+          if (own_snoop) begin
             // A ReadShared marks in comp_mode that the LLC did not hold its
             // line, since it has no Comp to send
-            a_act       = `HYL_ACT_SNOOP;
-            a_snoop     = 1'b1;
-            a_need_snpq = 1'b1;
-            a_comp      = upgrade_comp || is_read_shared;
-            if (is_read_shared && !upgrade_comp) begin
-              a_snp_targets       = owner_case ? others : others & req_bit_of(d_fwd);
-              a_snp_primary_valid = 1'b1;
-              a_snp_primary       = owner_case ? owner_id : d_fwd;
-              a_snp_primary_op    = `HYL_SNP_SHARED;
-              a_snp_count         = 4'd1;
-            end else if (!upgrade_comp) begin
-              a_snp_primary_valid = presence_excl || fwd_other;
-              a_snp_primary       = presence_excl ? owner_id : d_fwd;
-              a_snp_primary_op    = `HYL_SNP_UNIQUE;
-            end
+            a_act               = `HYL_ACT_SNOOP;
+            a_snoop             = 1'b1;
+            a_need_snpq         = 1'b1;
+            a_comp              = upgrade_comp || is_read_shared;
+            a_snp_targets       = own_targets;
+            a_snp_primary_valid = own_primary_valid;
+            a_snp_primary       = own_primary;
+            a_snp_primary_op    = own_primary_op;
+            a_snp_count         = own_count;
           end else begin
             a_act            = `HYL_ACT_GRANT;
             a_commit         = 1'b1;
             a_sf_write       = 1'b1;
             a_sf_touch       = 1'b1;
             a_sf_state_write = 1'b1;
-            if (upgrade_comp) begin
-              a_grant = `HYL_GRANT_E;
-              a_comp  = 1'b1;
-              pmode   = MODE_EXCL;
-            end else begin
-              a_deliver = 1'b1;
-              err_grant = d_fill_err;
-              a_grant   = d_fill_err ? `HYL_GRANT_NONE : (is_read_shared && any_other) ?
-                  `HYL_GRANT_F : `HYL_GRANT_E;
-              pmode = is_read_shared ? MODE_SHARE : MODE_EXCL;
-            end
+            a_comp           = upgrade_comp;
+            a_deliver        = !upgrade_comp;
+            err_grant        = !upgrade_comp && d_fill_err;
+            a_grant          = err_grant ? `HYL_GRANT_NONE : now_grant;
+            pmode            = now_pmode;
           end
         end
       end
@@ -524,7 +513,7 @@ module hyl_filter_actions (
           // victim's, on the writeback buffer entry.
           a_act        = `HYL_ACT_MISS;
           a_lock       = 1'b1;
-          a_way_sel    = WAY_HELD;
+          a_way_sel    = `HYL_WAYSEL_HELD;
           a_vict       = 1'b1;
           a_vict_dirty = 1'b1;
         end
@@ -550,14 +539,14 @@ module hyl_filter_actions (
         end else if (owner_writeback && !d_hit && d_vict_valid && d_vict_dirty) begin
           // The victim goes to memory first, through the victim writer
           a_vw_claim = 1'b1;
-          a_way_sel  = WAY_VICTIM;
+          a_way_sel  = `HYL_WAYSEL_VICTIM;
         end else begin
           a_act    = `HYL_ACT_GRANT;
           a_commit = 1'b1;
           if (d_sf_hit) begin
             a_sf_write   = 1'b1;
-            a_sf_way_sel = SFW_HIT;
-            pmode        = MODE_REMOVE;
+            a_sf_way_sel = `HYL_SFW_HIT;
+            pmode        = `HYL_PMODE_REMOVE;
           end
           if (owner_writeback) begin
             a_llc_write = 1'b1;
@@ -566,9 +555,9 @@ module hyl_filter_actions (
             a_tag_dirty = 1'b1;
             if (!d_hit) begin
               a_tag_new    = 1'b1;
-              a_way_sel    = WAY_VICTIM;
+              a_way_sel    = `HYL_WAYSEL_VICTIM;
               a_repl_valid = 1'b1;
-              a_repl_op    = REPL_FILL;
+              a_repl_op    = `HYL_REPL_OP_FILL;
             end
           end
         end
@@ -589,15 +578,15 @@ module hyl_filter_actions (
             a_tag_valid  = 1'b1;
             a_tag_dirty  = 1'b1;
             a_repl_valid = 1'b1;
-            a_repl_op    = d_valid_bit ? REPL_HIT : REPL_FILL;
+            a_repl_op    = d_valid_bit ? `HYL_REPL_OP_HIT : `HYL_REPL_OP_FILL;
           end
         end else begin
           // Drop the requester after an uncorrectable LLC read
           a_act = `HYL_ACT_DONE;
           if (d_sf_hit) begin
             a_sf_write   = 1'b1;
-            a_sf_way_sel = SFW_HIT;
-            pmode        = MODE_REMOVE;
+            a_sf_way_sel = `HYL_SFW_HIT;
+            pmode        = `HYL_PMODE_REMOVE;
           end
         end
       end
@@ -620,7 +609,7 @@ module hyl_filter_actions (
           a_snp_count         = 4'd1;
           a_lock              = d_hit;
           a_repl_valid        = d_hit;
-          a_sf_way_sel        = SFW_HIT;
+          a_sf_way_sel        = `HYL_SFW_HIT;
           a_sf_state_write    = 1'b1;
         end else if (d_hit) begin
           a_act        = `HYL_ACT_GRANT;
@@ -633,7 +622,7 @@ module hyl_filter_actions (
           // take it as a victim and change its presence while the read is out
           a_act            = `HYL_ACT_MISS;
           a_mem_read       = 1'b1;
-          a_sf_way_sel     = SFW_HIT;
+          a_sf_way_sel     = `HYL_SFW_HIT;
           a_sf_state_write = d_sf_hit;
         end
       end else if (is_io_write && any_other) begin
@@ -646,10 +635,10 @@ module hyl_filter_actions (
           a_lock           = 1'b1;
           a_need_snpq      = 1'b1;
           a_sf_reread      = 1'b1;
-          a_sf_way_sel     = SFW_HIT;
+          a_sf_way_sel     = `HYL_SFW_HIT;
           a_sf_state_write = 1'b1;
-          a_sf_state       = SF_EVICT;
-          a_way_sel        = d_hit ? WAY_PASS : WAY_VICTIM;
+          a_sf_state       = `HYL_SF_EVICT;
+          a_way_sel        = d_hit ? `HYL_WAYSEL_PASS : `HYL_WAYSEL_VICTIM;
           if (presence_excl && !d_hit) begin
             // Dirty data of a line outside the LLC goes to memory
             a_act     = `HYL_ACT_MISS;
@@ -679,11 +668,11 @@ module hyl_filter_actions (
           a_lock       = 1'b1;
           a_mem_read   = !is_io_full;
           a_repl_valid = 1'b1;
-          a_repl_op    = REPL_VICTIM;
+          a_repl_op    = `HYL_REPL_OP_VICTIM;
           a_vict       = d_vict_valid && d_vict_dirty;
           a_vict_dirty = d_vict_valid && d_vict_dirty;
           a_need_wb    = d_vict_valid && d_vict_dirty;
-          a_way_sel    = WAY_VICTIM;
+          a_way_sel    = `HYL_WAYSEL_VICTIM;
         end
       end else if (((!owned && !d_sf_hit) || !d_hit) && d_set_wait && !d_busy) begin
         // Older waiters for a way in this set go first
@@ -699,34 +688,34 @@ module hyl_filter_actions (
           a_lock           = 1'b1;
           a_need_snpq      = 1'b1;
           a_sf_reread      = 1'b1;
-          a_sf_way_sel     = SFW_VICTIM;
+          a_sf_way_sel     = `HYL_SFW_VICTIM;
           a_sf_state_write = 1'b1;
-          a_way_sel        = d_hit ? WAY_PASS : WAY_VICTIM;
+          a_way_sel        = d_hit ? `HYL_WAYSEL_PASS : `HYL_WAYSEL_VICTIM;
           if (overlap) begin
             // Dirty data of a victim in the fill way or outside the LLC goes to
             // memory like an LLC victim's. A victim with a home pass keeps its
-            // LLC way locked in SF_EVICT, and comp_mode tells the entry to
+            // LLC way locked in `HYL_SF_EVICT, and comp_mode tells the entry to
             // keep the writeback buffer entry for that pass.
             a_act        = `HYL_ACT_MISS;
             a_mem_read   = 1'b1;
             a_repl_valid = 1'b1;
-            a_repl_op    = REPL_VICTIM;
+            a_repl_op    = `HYL_REPL_OP_VICTIM;
             a_vict       = 1'b1;
             a_vict_dirty = d_vict_valid && d_vict_dirty;
             a_need_wb    = d_sf_vict_excl || (d_vict_valid && d_vict_dirty);
             a_comp       = vict_home;
-            a_sf_state   = vict_home ? SF_EVICT : SF_OWN;
+            a_sf_state   = vict_home ? `HYL_SF_EVICT : `HYL_SF_OWN;
           end else if (d_sf_vict_excl && !d_sf_vict_in_llc) begin
             // Dirty data of a victim outside the LLC goes to memory
             a_act      = `HYL_ACT_MISS;
             a_vict     = 1'b1;
             a_need_wb  = 1'b1;
-            a_sf_state = SF_EVICT;
+            a_sf_state = `HYL_SF_EVICT;
           end else begin
             // The count is replaced when the victim entry is read back
             a_act       = `HYL_ACT_SNOOP;
             a_snp_count = 4'd1;
-            a_sf_state  = SF_EVICT;
+            a_sf_state  = `HYL_SF_EVICT;
           end
         end
       end else if (!owned && !d_sf_hit && !d_sf_free) begin
@@ -734,7 +723,7 @@ module hyl_filter_actions (
         park       = 1'b1;
         park_retry = 1'b1;
       end else begin
-        a_sf_way_sel = owned ? SFW_OWN : d_sf_hit ? SFW_HIT : SFW_VICTIM;
+        a_sf_way_sel = owned ? `HYL_SFW_OWN : d_sf_hit ? `HYL_SFW_HIT : `HYL_SFW_VICTIM;
         if (owned) begin
           // Whatever this pass decides, the entry keeps its way
           a_sf_state_write = 1'b1;
@@ -750,48 +739,37 @@ module hyl_filter_actions (
             a_lock           = 1'b1;
             a_mem_read       = 1'b1;
             a_repl_valid     = 1'b1;
-            a_repl_op        = REPL_VICTIM;
+            a_repl_op        = `HYL_REPL_OP_VICTIM;
             a_vict           = d_vict_valid && d_vict_dirty;
             a_vict_dirty     = d_vict_valid && d_vict_dirty;
             a_need_wb        = d_vict_valid && d_vict_dirty;
-            a_way_sel        = WAY_VICTIM;
+            a_way_sel        = `HYL_WAYSEL_VICTIM;
             a_sf_state_write = 1'b1;
           end
         end else begin
           a_lock           = d_hit;
           a_repl_valid     = d_hit;
           a_sf_state_write = 1'b1;
-          if (need_snoop) begin
-            a_act       = `HYL_ACT_SNOOP;
-            a_snoop     = 1'b1;
-            a_need_snpq = 1'b1;
-            a_comp      = upgrade_comp;
-            if (is_read_shared && !upgrade_comp) begin
-              a_snp_targets       = owner_case ? others : others & req_bit_of(d_fwd);
-              a_snp_primary_valid = 1'b1;
-              a_snp_primary       = owner_case ? owner_id : d_fwd;
-              a_snp_primary_op    = `HYL_SNP_SHARED;
-              a_snp_count         = 4'd1;
-            end else if (!upgrade_comp) begin
-              a_snp_primary_valid = presence_excl || fwd_other;
-              a_snp_primary       = presence_excl ? owner_id : d_fwd;
-              a_snp_primary_op    = `HYL_SNP_UNIQUE;
-            end
+          if (own_snoop) begin
+            a_act               = `HYL_ACT_SNOOP;
+            a_snoop             = 1'b1;
+            a_need_snpq         = 1'b1;
+            a_comp              = upgrade_comp;
+            a_snp_targets       = own_targets;
+            a_snp_primary_valid = own_primary_valid;
+            a_snp_primary       = own_primary;
+            a_snp_primary_op    = own_primary_op;
+            a_snp_count         = own_count;
           end else begin
             a_act      = `HYL_ACT_GRANT;
             a_commit   = 1'b1;
             a_sf_write = 1'b1;
             a_sf_clear = 1'b0;
             a_sf_touch = 1'b1;
-            if (upgrade_comp) begin
-              a_grant = `HYL_GRANT_E;
-              a_comp  = 1'b1;
-              pmode   = MODE_EXCL;
-            end else begin
-              a_llc_read = 1'b1;
-              a_grant    = (is_read_shared && any_other) ? `HYL_GRANT_F : `HYL_GRANT_E;
-              pmode      = is_read_shared ? MODE_SHARE : MODE_EXCL;
-            end
+            a_comp     = upgrade_comp;
+            a_llc_read = !upgrade_comp;
+            a_grant    = now_grant;
+            pmode      = now_pmode;
           end
         end
       end
@@ -804,7 +782,7 @@ module hyl_filter_actions (
         a_lock           = 1'b0;
         a_repl_valid     = 1'b0;
         a_sf_state_write = 1'b1;
-        a_sf_state       = SF_REDO;
+        a_sf_state       = `HYL_SF_REDO;
       end else if (park) begin
         a_act        = `HYL_ACT_PARK;
         a_retry_ok   = park_retry;
@@ -812,12 +790,5 @@ module hyl_filter_actions (
       end
     end
   end
-
-  function [`HYL_NUM_CORES-1:0] req_bit_of;
-    input [`HYL_CORE_W-1:0] id;
-    begin
-      req_bit_of = {{(`HYL_NUM_CORES - 1) {1'b0}}, 1'b1} << id;
-    end
-  endfunction
 
 endmodule

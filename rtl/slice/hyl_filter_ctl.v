@@ -37,8 +37,6 @@ module hyl_filter_ctl #(
 );
 
   localparam ENTRIES = `HYL_ENTRIES;
-  localparam [1:0] SF_NONE = 2'd0;
-  localparam [1:0] SF_EVICT = 2'd3;
 
   reg [1:0] state_reg[0:ENTRIES-1];
   reg [WAY_W-1:0] way_reg[0:ENTRIES-1];
@@ -49,17 +47,17 @@ module hyl_filter_ctl #(
   wire s1_is_entry = !s1_id[`HYL_ID_W-1];
   wire [`HYL_ENTRY_W-1:0] s1_entry = s1_id[`HYL_ENTRY_W-1:0];
 
-  assign s1_state = s1_is_entry ? state_reg[s1_entry] : SF_NONE;
+  assign s1_state = s1_is_entry ? state_reg[s1_entry] : `HYL_SF_NONE;
   assign s1_way   = way_reg[s1_entry];
 
   always @(*) begin
     s1_locked   = {WAYS{1'b0}};
     s1_evicting = {WAYS{1'b0}};
     for (ent = 0; ent < ENTRIES; ent = ent + 1) begin
-      if ((state_reg[ent] != SF_NONE) && (ent_line[ent*`HYL_LINE_W+:SET_W] == s1_set) &&
+      if ((state_reg[ent] != `HYL_SF_NONE) && (ent_line[ent*`HYL_LINE_W+:SET_W] == s1_set) &&
           (ent[`HYL_ID_W-1:0] != s1_id)) begin
         s1_locked = s1_locked | ({{(WAYS - 1) {1'b0}}, 1'b1} << way_reg[ent]);
-        if (state_reg[ent] == SF_EVICT) begin
+        if (state_reg[ent] == `HYL_SF_EVICT) begin
           s1_evicting = s1_evicting | ({{(WAYS - 1) {1'b0}}, 1'b1} << way_reg[ent]);
         end
       end
@@ -67,14 +65,14 @@ module hyl_filter_ctl #(
   end
 
   wire retire_here = retire_valid && !retire_entry[`HYL_ID_W-1];
-  assign retire_owned = state_reg[retire_entry[`HYL_ENTRY_W-1:0]] != SF_NONE;
+  assign retire_owned = state_reg[retire_entry[`HYL_ENTRY_W-1:0]] != `HYL_SF_NONE;
 
   always @(posedge clk) begin
     for (ent = 0; ent < ENTRIES; ent = ent + 1) begin
       if (rst) begin
-        state_reg[ent] <= SF_NONE;
+        state_reg[ent] <= `HYL_SF_NONE;
       end else if (retire_here && (retire_entry[`HYL_ENTRY_W-1:0] == ent[`HYL_ENTRY_W-1:0])) begin
-        state_reg[ent] <= SF_NONE;
+        state_reg[ent] <= `HYL_SF_NONE;
       end else if (update_valid && (update_entry == ent[`HYL_ENTRY_W-1:0])) begin
         state_reg[ent] <= update_state;
       end

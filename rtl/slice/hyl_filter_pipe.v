@@ -123,12 +123,6 @@ module hyl_filter_pipe #(
   localparam SF_WAY_W = 4;
   localparam [`HYL_ID_W-1:0] SLOT_BASE = `HYL_ENTRIES;
 
-  localparam [1:0] SF_NONE = 2'd0;
-  localparam [1:0] SF_OWN = 2'd1;
-  localparam [1:0] SF_EVICT = 2'd3;
-  localparam [1:0] SFW_OWN = 2'd0;
-  localparam [1:0] SFW_HIT = 2'd1;
-
   // Victim writer
   wire writer_claimed;
   wire writer_busy;
@@ -219,15 +213,15 @@ module hyl_filter_pipe #(
 
   wire s1_is_entry = !s1_id[`HYL_ID_W-1];
   wire s1_holds = s1_is_entry && ent_holds[s1_id[`HYL_ENTRY_W-1:0]];
-  wire s1_busy = s1_holds || (s1_state != SF_NONE);
+  wire s1_busy = s1_holds || (s1_state != `HYL_SF_NONE);
 
   // Passes that work on the way the entry holds rather than on a hit, and
   // the passes that place a victim's dirty data in the victim's own way
-  wire s1_use_victim_way = (s1_state == SF_EVICT) && ((s1_kind == `HYL_PASS_FILL) ||
+  wire s1_use_victim_way = (s1_state == `HYL_SF_EVICT) && ((s1_kind == `HYL_PASS_FILL) ||
       ((s1_kind == `HYL_PASS_SNPDONE) && s1_snp_data && s1_snp_dirty));
   wire s1_held = s1_writer_read_reg || (s1_kind == `HYL_PASS_FILL) ||
       (s1_kind == `HYL_PASS_VICT) || (s1_kind == `HYL_PASS_FIX) ||
-      ((s1_kind == `HYL_PASS_SNPDONE) && (s1_state == SF_OWN));
+      ((s1_kind == `HYL_PASS_SNPDONE) && (s1_state == `HYL_SF_OWN));
 
   assign s1_pass_way = s1_writer_read_reg ? writer_way : s1_way;
   assign s1_writer_locked = (writer_busy && (writer_set == s1_set)) ?
@@ -357,8 +351,8 @@ module hyl_filter_pipe #(
     w_sf_clear_reg <= a_sf_clear;
     w_sf_touch_reg <= a_sf_touch;
     w_sf_reread_reg <= a_sf_reread;
-    w_sf_way_reg          <= (a_sf_way_sel == SFW_OWN) ? d_table_way_reg :
-        (a_sf_way_sel == SFW_HIT) ? sf_hit_way : sf_victim_way;
+    w_sf_way_reg          <= (a_sf_way_sel == `HYL_SFW_OWN) ? d_table_way_reg :
+        (a_sf_way_sel == `HYL_SFW_HIT) ? sf_hit_way : sf_victim_way;
     w_sf_vector_reg <= a_cv;
     w_sf_excl_reg <= a_excl;
     w_sf_fwd_reg <= a_fwd;

@@ -16,13 +16,6 @@ module hyl_presence (
     output reg [   `HYL_CORE_W-1:0] fwd_out
 );
 
-  localparam [2:0] MODE_KEEP = 3'd0;
-  localparam [2:0] MODE_EXCL = 3'd1;
-  localparam [2:0] MODE_SHARE = 3'd2;
-  localparam [2:0] MODE_OWNER_SHARE = 3'd3;
-  localparam [2:0] MODE_REMOVE = 3'd4;
-  localparam [2:0] MODE_CLEAR = 3'd5;
-
   wire [`HYL_NUM_CORES-1:0] others = cv_in & ~requester;
 
   always @(*) begin
@@ -30,30 +23,30 @@ module hyl_presence (
     excl_out = excl_in;
     fwd_out  = fwd_in;
     case (mode)
-      MODE_EXCL: begin
+      `HYL_PMODE_EXCL: begin
         cv_out   = requester;
         excl_out = 1'b1;
         fwd_out  = requester_id;
       end
-      MODE_SHARE: begin
+      `HYL_PMODE_SHARE: begin
         cv_out   = others | requester;
         excl_out = others == {`HYL_NUM_CORES{1'b0}};
         fwd_out  = requester_id;
       end
-      MODE_OWNER_SHARE: begin
+      `HYL_PMODE_OWNER_SHARE: begin
         cv_out   = kept ? (others | requester) : requester;
         excl_out = !kept;
         fwd_out  = requester_id;
       end
-      MODE_REMOVE: begin
+      `HYL_PMODE_REMOVE: begin
         cv_out   = others;
         excl_out = excl_in && (others != {`HYL_NUM_CORES{1'b0}});
       end
-      MODE_CLEAR: begin
+      `HYL_PMODE_CLEAR: begin
         cv_out   = {`HYL_NUM_CORES{1'b0}};
         excl_out = 1'b0;
       end
-      MODE_KEEP: begin
+      `HYL_PMODE_KEEP: begin
       end
       default: begin
       end

@@ -24,10 +24,6 @@ module hyl_repl #(
     output wire [`HYL_WAYS*`HYL_RRPV_W-1:0] rrpv_out
 );
 
-  localparam OP_HIT = 2'd0;
-  localparam OP_VICTIM = 2'd1;
-  localparam OP_FILL = 2'd2;
-
   localparam [`HYL_RRPV_W-1:0] RRPV_NEAR = 2'd0;
   localparam [`HYL_RRPV_W-1:0] RRPV_LONG = 2'd2;
   localparam [`HYL_RRPV_W-1:0] RRPV_DISTANT = 2'd3;
@@ -107,10 +103,10 @@ module hyl_repl #(
     rrpv_update = rrpv_in;
     if (op_valid) begin
       case (op)
-        OP_HIT: begin
+        `HYL_REPL_OP_HIT: begin
           rrpv_update[op_way*`HYL_RRPV_W+:`HYL_RRPV_W] = RRPV_NEAR;
         end
-        OP_VICTIM: begin
+        `HYL_REPL_OP_VICTIM: begin
           if (!take_invalid) begin
             for (age_index = 0; age_index < `HYL_WAYS; age_index = age_index + 1) begin
               if (cand_in[age_index]) begin
@@ -120,7 +116,7 @@ module hyl_repl #(
             end
           end
         end
-        OP_FILL: begin
+        `HYL_REPL_OP_FILL: begin
           rrpv_update[op_way*`HYL_RRPV_W+:`HYL_RRPV_W] = insert_rrpv;
         end
         default: begin
@@ -135,7 +131,7 @@ module hyl_repl #(
   // Set dueling selector, moved by misses that find a victim in leader sets.
   // The operation comes late from the coherence engine, so both saturating
   // steps are formed from the register alone and the operation only selects.
-  wire count_miss = op_valid && op == OP_VICTIM && victim_found && dynamic;
+  wire count_miss = op_valid && op == `HYL_REPL_OP_VICTIM && victim_found && dynamic;
   wire [SELECTOR_W-1:0] selector_up = (selector_reg == SELECTOR_MAX) ? selector_reg :
       selector_reg + 1'b1;
   wire [SELECTOR_W-1:0] selector_down = (selector_reg == {SELECTOR_W{1'b0}}) ? selector_reg :
@@ -150,7 +146,7 @@ module hyl_repl #(
   // One BRRIP fill in 32 inserts at the long interval
   always @(*) begin
     bimodal_next = bimodal_reg;
-    if (op_valid && op == OP_FILL && use_brrip) begin
+    if (op_valid && op == `HYL_REPL_OP_FILL && use_brrip) begin
       bimodal_next = bimodal_reg + 1'b1;
     end
   end

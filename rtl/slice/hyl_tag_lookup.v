@@ -151,11 +151,6 @@ module hyl_tag_lookup #(
   localparam ROW_BITS = `HYL_WAYS * `HYL_RRPV_W;
   localparam [`HYL_SLICE_W-1:0] MY_SLICE = SLICE_ID;
 
-  // Write-stage way of the non-inclusive build's filter actions
-  localparam [1:0] WAY_PASS = 2'd0;
-  localparam [1:0] WAY_VICTIM = 2'd1;
-  localparam [1:0] WAY_HELD = 2'd2;
-
   localparam SCAN_WAY_LSB = SET_W;
   localparam SCAN_FILTER_BIT = SET_W + `HYL_WAY_W;
 
@@ -425,9 +420,9 @@ module hyl_tag_lookup #(
       commit_dirty = d_in_llc && a_tag_dirty;
     end else begin
       // A pass that keeps the entry's held way still writes the way it selected
-      write_way    = (a_way_sel == WAY_PASS) ? d_sel_way_reg :
-          (a_way_sel == WAY_VICTIM) ? repl_victim_way : d_held_way;
-      llc_way = (a_way_sel == WAY_HELD) ? d_sel_way_reg : write_way;
+      write_way    = (a_way_sel == `HYL_WAYSEL_PASS) ? d_sel_way_reg :
+          (a_way_sel == `HYL_WAYSEL_VICTIM) ? repl_victim_way : d_held_way;
+      llc_way = (a_way_sel == `HYL_WAYSEL_HELD) ? d_sel_way_reg : write_way;
       commit_cv = a_commit_cv;
       commit_excl = a_commit_excl;
       commit_dirty = a_commit_dirty;

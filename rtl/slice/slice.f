@@ -1,4 +1,5 @@
 rtl/slice/hyl_presence.v
+rtl/slice/hyl_coh_decode.v
 rtl/slice/hyl_filter_actions.v
 rtl/slice/hyl_coh_engine.v
 rtl/slice/hyl_tag_arb.v

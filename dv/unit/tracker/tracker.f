@@ -29,6 +29,7 @@ rtl/slice/hyl_data_array.v
 rtl/slice/hyl_data_buffer.v
 rtl/mem/hyl_mem_handler.v
 rtl/slice/hyl_presence.v
+rtl/slice/hyl_coh_decode.v
 rtl/slice/hyl_coh_engine.v
 rtl/slice/hyl_tag_arb.v
 rtl/slice/hyl_maint_walker.v
