@@ -481,6 +481,25 @@ Rows already in the table stay. A dry draw of 30 rows into a copy of the
 table (seed ``dry1``) drew none of that kind, where about 200 lines of the
 RTL would have offered one before.
 
+Changes that keep the logic
+---------------------------
+
+A change meant to leave the logic as it was, such as moving repeated rows
+into a shared unit, is proved equal to the revision before it with
+``make -C formal equiv-rev REV=<commit>``. The target takes the older
+``rtl/`` from git and compares the slice of each build with the yosys
+passes ``equiv_make``, ``equiv_simple``, ``equiv_induct`` and
+``equiv_status -assert``. The tracker, the data array, the data buffer and
+the memory handler are cut out, so their outputs become inputs that both
+copies share, and the SRAM macros are black boxes. Everything else in the
+slice is compared: the tag pipeline, the coherence engine and its action
+tables, the snoop filter's pipeline, replacement and the maintenance walker.
+
+The change that gave both action tables one decode unit
+(``hyl_coh_decode``) and moved their encodings into the include was proved
+equal to the revision before it in both builds (8,521 equivalence cells
+inclusive and 10,419 non-inclusive, about four minutes each).
+
 What is not proved
 ------------------
 

@@ -39,7 +39,7 @@ endif
 TASKS := $(FORMAL_TASKS)
 RESULTS := $(addprefix $(BUILD_DIR)/,$(addsuffix .result,$(TASKS)))
 
-.PHONY: all quick equiv clean FORCE $(EQUIV_TASKS)
+.PHONY: all quick equiv equiv-rev clean FORCE $(EQUIV_TASKS)
 
 all: $(RESULTS)
 	@test -n "$(RESULTS)" || { echo "formal: no proofs found"; exit 1; }
@@ -63,6 +63,24 @@ $(BUILD_DIR)/equiv@%.result: FORCE
 	@mkdir -p $(BUILD_DIR)
 	@python3 equiv/prove.py $* $(BUILD_DIR) >$@.tmp
 	@mv $@.tmp $@
+
+# Both builds' slices against an older revision, after a change that must keep
+# the logic: make equiv-rev REV=<commit>
+REV ?=
+REV_DIR := $(BUILD_DIR)/rev
+
+equiv-rev:
+	@test -n "$(REV)" || { echo "equiv-rev: no REV given"; exit 1; }
+	@rm -rf $(REV_DIR) && mkdir -p $(REV_DIR)/gold $(REV_DIR)/gate/dv
+	@git -C .. archive $(REV) rtl dv/sram_models | tar -x -C $(REV_DIR)/gold
+	@cp -r ../rtl $(REV_DIR)/gate/ && cp -r ../dv/sram_models $(REV_DIR)/gate/dv/
+	@for build in 1 0; do \
+		sed "s/@INCLUSIVE@/$$build/" equiv/slice_rev.ys >$(REV_DIR)/slice_rev_$$build.ys; \
+		(cd $(REV_DIR) && TMPDIR=/tmp yosys -ql slice_rev_$$build.log slice_rev_$$build.ys); \
+		if grep -q "Equivalence successfully proven" $(REV_DIR)/slice_rev_$$build.log; then \
+			echo "PASS   slice INCLUSIVE=$$build equal to $(REV)"; \
+		else echo "FAIL   slice INCLUSIVE=$$build, see $(REV_DIR)/slice_rev_$$build.log"; exit 1; fi; \
+	done
 
 # One row on its own: make equiv@M027
 $(EQUIV_TASKS): %: $(BUILD_DIR)/%.result
