@@ -52,7 +52,6 @@ module hyl_tag_front #(
   localparam SCAN_FILTER_BIT = SET_W + `HYL_WAY_W;
 
   localparam [`HYL_PASS_W-1:0] KIND_SCAN = `HYL_PASS_SCAN;
-  localparam [`HYL_PASS_W-1:0] KIND_NONE = `HYL_PASS_REQ;
 
   reg s1_valid_reg;
   reg [`HYL_ID_W-1:0] s1_id_reg;
@@ -85,8 +84,7 @@ module hyl_tag_front #(
       for (g = 0; g < 40; g = g + 1) begin : g_source
         assign column[g] = req_kind[g*`HYL_PASS_W+field_bit];
       end
-      assign arb_kind[field_bit] = (|(arb_grant & column)) ||
-          (scan_grant ? KIND_SCAN[field_bit] : KIND_NONE[field_bit]);
+      assign arb_kind[field_bit] = (|(arb_grant & column)) || (scan_grant && KIND_SCAN[field_bit]);
     end
   endgenerate
 
