@@ -132,8 +132,7 @@ module hyl_fabric #(
       wire ursp_by_field = (ursp_op == `HYL_URSP_IO_COMMIT) || (ursp_op == `HYL_URSP_IO_CANCEL);
       wire [SW-1:0] req_slice = `HYL_SLICE_OF(req_line);
       wire [SW-1:0] ursp_slice = ursp_by_field ? ursp_flit[`HYL_URSP_SLICE] :
-      `HYL_SLICE_OF(ursp_line)
-      ;
+          `HYL_SLICE_OF(ursp_line);
 
       reg [NS-1:0] req_take_any;
       reg [NS-1:0] ursp_take_any;

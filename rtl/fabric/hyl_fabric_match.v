@@ -88,11 +88,9 @@ module hyl_fabric_match #(
   // grant is accepted now and sits out the next accept stage, so it is left
   // out of this grant stage. A destination also needs two credits in the
   // next cycle, after the line taken in its busy cycle.
-  generate
-    for (s = 0; s < NS; s = s + 1) begin : g_slice_free
-      assign slice_free[s] = !slice_granted[s];
-    end
+  assign slice_free = ~slice_granted;
 
+  generate
     for (d = 0; d < NA; d = d + 1) begin : g_dest_free
       wire [CREDIT_W-1:0] count = credit_reg[d*CREDIT_W+:CREDIT_W];
 
