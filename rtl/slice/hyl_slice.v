@@ -171,7 +171,7 @@ module hyl_slice #(
   wire [`HYL_ID_W-1:0] commit_id;
   wire [`HYL_NUM_CORES-1:0] pipe_presence;
 
-  // Snoop filter (non-inclusive build)
+  // Wake events and the write stage's LLC hit
   wire w_llc_hit;
   wire sf_wake;
   wire wake_update;
@@ -726,7 +726,8 @@ module hyl_slice #(
   assign evt[`HYL_EVT_ECC_CORRECTED] = ecc_corrected;
   assign evt[`HYL_EVT_PARK] = w_parked;
 
-  wire unused_ok = &{1'b0, wb_idle};
+  // Only the memory handler's checker reads its idle flag
+  wire unused_wb_idle = &{1'b0, wb_idle};
 
 endmodule
 
