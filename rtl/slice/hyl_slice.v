@@ -101,7 +101,7 @@ module hyl_slice #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Tracker and pipeline
-  localparam PASS_SOURCES = `HYL_ENTRIES + `HYL_WB_ENTRIES;
+  localparam PASS_SOURCES = `HYL_ENTRIES + `HYL_NUM_CORES;
 
   wire [PASS_SOURCES-1:0] req_want;
   wire [PASS_SOURCES-1:0] arb_grant;
