@@ -12,18 +12,18 @@ module hyl_tag_front #(
     input wire rst,
 
     // Arbitration result
-    input wire                      arb_valid,
-    input wire [              39:0] arb_grant,
-    input wire [     `HYL_ID_W-1:0] arb_id,
-    input wire                      scan_grant,
-    input wire [`HYL_PASS_W*40-1:0] req_kind,
-    input wire [`HYL_LINE_W*40-1:0] req_line,
-    input wire [              39:0] req_set_member,
-    input wire [              31:0] ent_holds,
-    input wire [ `HYL_WAY_W*32-1:0] ent_way,
-    input wire [         SET_W-1:0] s_scan_set,
-    input wire [    `HYL_WAY_W-1:0] s_scan_way,
-    input wire                      s_scan_filter,
+    input wire                                                 arb_valid,
+    input wire [            (`HYL_ENTRIES+`HYL_NUM_CORES)-1:0] arb_grant,
+    input wire [                                `HYL_ID_W-1:0] arb_id,
+    input wire                                                 scan_grant,
+    input wire [`HYL_PASS_W*(`HYL_ENTRIES+`HYL_NUM_CORES)-1:0] req_kind,
+    input wire [`HYL_LINE_W*(`HYL_ENTRIES+`HYL_NUM_CORES)-1:0] req_line,
+    input wire [            (`HYL_ENTRIES+`HYL_NUM_CORES)-1:0] req_set_member,
+    input wire [                             `HYL_ENTRIES-1:0] ent_holds,
+    input wire [                  `HYL_WAY_W*`HYL_ENTRIES-1:0] ent_way,
+    input wire [                                    SET_W-1:0] s_scan_set,
+    input wire [                               `HYL_WAY_W-1:0] s_scan_way,
+    input wire                                                 s_scan_filter,
 
     // Tracker's view of the entry in S1
     input wire [                 2:0] s1_op,
@@ -52,6 +52,7 @@ module hyl_tag_front #(
   localparam SCAN_FILTER_BIT = SET_W + `HYL_WAY_W;
 
   localparam [`HYL_PASS_W-1:0] KIND_SCAN = `HYL_PASS_SCAN;
+  localparam PASS_SOURCES = `HYL_ENTRIES + `HYL_NUM_CORES;
 
   reg s1_valid_reg;
   reg [`HYL_ID_W-1:0] s1_id_reg;
@@ -72,16 +73,16 @@ module hyl_tag_front #(
   genvar field_bit;
   generate
     for (field_bit = 0; field_bit < `HYL_LINE_W; field_bit = field_bit + 1) begin : g_line_bit
-      wire [39:0] column;
-      for (g = 0; g < 40; g = g + 1) begin : g_source
+      wire [PASS_SOURCES-1:0] column;
+      for (g = 0; g < PASS_SOURCES; g = g + 1) begin : g_source
         assign column[g] = req_line[g*`HYL_LINE_W+field_bit];
       end
       assign arb_line[field_bit] = (|(arb_grant & column)) || (scan_grant && scan_line[field_bit]);
     end
 
     for (field_bit = 0; field_bit < `HYL_PASS_W; field_bit = field_bit + 1) begin : g_kind_bit
-      wire [39:0] column;
-      for (g = 0; g < 40; g = g + 1) begin : g_source
+      wire [PASS_SOURCES-1:0] column;
+      for (g = 0; g < PASS_SOURCES; g = g + 1) begin : g_source
         assign column[g] = req_kind[g*`HYL_PASS_W+field_bit];
       end
       assign arb_kind[field_bit] = (|(arb_grant & column)) || (scan_grant && KIND_SCAN[field_bit]);
@@ -111,14 +112,14 @@ module hyl_tag_front #(
 
   always @(*) begin
     locked = s1_writer_locked;
-    for (ent = 0; ent < 32; ent = ent + 1) begin
+    for (ent = 0; ent < `HYL_ENTRIES; ent = ent + 1) begin
       if (ent_holds[ent] && (req_line[ent*`HYL_LINE_W+:SET_W] == s1_set) &&
           ((INCLUSIVE != 0) || (ent[`HYL_ID_W-1:0] != s1_id_reg))) begin
         locked[ent_way[ent*`HYL_WAY_W+:`HYL_WAY_W]] = 1'b1;
       end
     end
     members = 1'b0;
-    for (ent = 0; ent < 40; ent = ent + 1) begin
+    for (ent = 0; ent < PASS_SOURCES; ent = ent + 1) begin
       if (req_set_member[ent] && (req_line[ent*`HYL_LINE_W+:SET_W] == s1_set)) begin
         members = 1'b1;
       end

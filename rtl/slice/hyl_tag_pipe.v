@@ -18,16 +18,16 @@ module hyl_tag_pipe #(
     output wire init_done,
 
     // Requesters: tracker entries 0-31, writeback slots 32-39
-    input  wire [              39:0] req_want,
-    output wire [              39:0] arb_grant,
-    input  wire [          2*40-1:0] req_class,
-    input  wire [`HYL_DUSE_W*40-1:0] req_duse,
-    input  wire [`HYL_PASS_W*40-1:0] req_kind,
-    input  wire [`HYL_LINE_W*40-1:0] req_line,
-    input  wire [      SET_W*40-1:0] req_set_next,
-    input  wire [              39:0] req_set_member,
-    input  wire [              31:0] ent_holds,
-    input  wire [ `HYL_WAY_W*32-1:0] ent_way,
+    input  wire [            (`HYL_ENTRIES+`HYL_NUM_CORES)-1:0] req_want,
+    output wire [            (`HYL_ENTRIES+`HYL_NUM_CORES)-1:0] arb_grant,
+    input  wire [          2*(`HYL_ENTRIES+`HYL_NUM_CORES)-1:0] req_class,
+    input  wire [`HYL_DUSE_W*(`HYL_ENTRIES+`HYL_NUM_CORES)-1:0] req_duse,
+    input  wire [`HYL_PASS_W*(`HYL_ENTRIES+`HYL_NUM_CORES)-1:0] req_kind,
+    input  wire [`HYL_LINE_W*(`HYL_ENTRIES+`HYL_NUM_CORES)-1:0] req_line,
+    input  wire [      SET_W*(`HYL_ENTRIES+`HYL_NUM_CORES)-1:0] req_set_next,
+    input  wire [            (`HYL_ENTRIES+`HYL_NUM_CORES)-1:0] req_set_member,
+    input  wire [                             `HYL_ENTRIES-1:0] ent_holds,
+    input  wire [                  `HYL_WAY_W*`HYL_ENTRIES-1:0] ent_way,
 
     // Maintenance scans and their results in grant order
     input  wire                   s_scan_valid,
@@ -266,12 +266,13 @@ module hyl_tag_pipe #(
   localparam TAG_W = `HYL_LINE_W - SET_W - 3;
   localparam [`HYL_SLICE_W-1:0] MY_SLICE = SLICE_ID;
   localparam SCAN_WAY_LSB = SET_W;
+  localparam PASS_SOURCES = `HYL_ENTRIES + `HYL_NUM_CORES;
 
   `include "hyl_tag_fields.vh"
 
   // Arbitration
-  wire [SET_W*40-1:0] req_sets;
-  wire [`HYL_DUSE_W*40-1:0] arb_duse;
+  wire [SET_W*PASS_SOURCES-1:0] req_sets;
+  wire [`HYL_DUSE_W*PASS_SOURCES-1:0] arb_duse;
   wire arb_valid;
   wire [`HYL_ID_W-1:0] arb_id;
   wire scan_grant;
@@ -340,13 +341,13 @@ module hyl_tag_pipe #(
 
   genvar g;
   generate
-    for (g = 0; g < 40; g = g + 1) begin : g_set
+    for (g = 0; g < PASS_SOURCES; g = g + 1) begin : g_set
       assign req_sets[g*SET_W+:SET_W] = req_line[g*`HYL_LINE_W+:SET_W];
     end
   endgenerate
 
   hyl_tag_arb #(
-      .NUM_REQ(40),
+      .NUM_REQ(PASS_SOURCES),
       .SET_W  (SET_W)
   ) u_arb (
       .clk(clk),
