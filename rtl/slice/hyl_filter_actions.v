@@ -544,6 +544,9 @@ module hyl_filter_actions (
           // Held back until the victim's holders have answered from their buffers
           a_act      = `HYL_ACT_PARK;
           a_retry_ok = 1'b1;
+        end else if (owner_writeback && !d_hit && d_set_wait) begin
+          // Older waiters of the set choose their ways first
+          a_act = `HYL_ACT_PARK;
         end else if (owner_writeback && !d_hit && !d_victim_found) begin
           a_act      = `HYL_ACT_PARK;
           a_retry_ok = 1'b1;
