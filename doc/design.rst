@@ -121,6 +121,9 @@ Reason     Cause                                           Wake event
 ``SNPQ``   No room in the snoop job queue                  Room in the queue
 =========  ==============================================  =========================
 
+A non-inclusive WriteBack that misses the LLC and needs a way waits in the
+``SET`` queue like a miss, behind the older waiters of its set.
+
 Each waiter keeps a position that only counts down as waiters ahead of it
 leave, so each queue (per set for ``SET``) is served in the order its
 members first waited. Only the head wakes.

@@ -427,7 +427,9 @@ Further rules of the table:
   A WriteBack that misses the LLC takes its victim among the ways of
   COS_MASK[0] that no entry holds, whatever class the core's requests use.
   When there is none it parks on its set (see `Waiting for resources`_)
-  until a way of that mask is free, and its WbAck waits with it.
+  until a way of that mask is free, and its WbAck waits with it. Like a
+  miss, it also parks while older waiters of its set are waiting, and takes
+  its way in age order with them.
 - Read data with ``err`` set carries grant "none". The requester stays I and
   is not added to the presence. The entry still waits for CompAck.
 
