@@ -316,26 +316,22 @@ reason.
   (t_ddat_hotspot). The specification leaves that order free and bounds the
   wait only by the retirement bound.
 - Waiters are not always served in age order, against the specification's
-  statement that no waiter is overtaken. Three tests fail on it:
+  statement that no waiter is overtaken. Two tests fail on it:
   - `t_order_wb_entries/noninc`: a non-inclusive WriteBack whose fill needs
     a writeback buffer entry for a dirty victim is not counted as parked and
     writes its victim before an older miss that had parked for an entry
     (seed 206, victim written at cycle 2,110 against the older miss's at
-    2,130).
+    2,130). The WriteBack hands its dirty victim to the victim writer, which
+    takes a buffer entry straight from the memory handler, and a writeback
+    slot cannot wait in the buffer-entry queue. A fix would let the slots
+    wait there and hand the victim writer the entry that the queue gives
+    (about three flops). It has not been made.
   - `t_order_set_wb_leave/inc`: the oldest waiter of a set, woken by a mask
     write into a dirty way while all eight writeback buffer entries are
     reserved, does not get the entry freed at cycle 5,639. A younger
     ReadShared takes it for a back-invalidation at 5,649, and the waiter's
     victim is written only at 7,117 (seed 209, slice 1, third round). The
     non-inclusive run (seed 210) passes.
-  - `t_order_noninc_wb_fill/noninc`: a WriteBack that misses the LLC fills
-    the one way that an older parked miss of its set may take, instead of
-    parking behind it. It commits at cycles 666 to 675, and the older miss
-    reads memory only at 1,474 to 1,477 (seed 211, all four slices of the
-    mask-write round). The WriteBack's fill pass does not check for set
-    waiters. The specification's WriteBack row speaks only of ways that no
-    entry holds, and this test reads it together with the rule that no
-    waiter is overtaken.
 
   The other t_order_* tests pass in both builds. No test shows a retirement
   past the bound.
