@@ -2591,6 +2591,7 @@ module tb_top #(
   `include "tb_tests_queues.svh"
   `include "tb_tests_order.svh"
   `include "tb_tests_mut_commit.svh"
+  `include "tb_tests_corner.svh"
 
   // Test selection
 
@@ -2720,6 +2721,9 @@ module tb_top #(
       "t_order_set_wb_leave":  t_order_set_wb_leave();
       "t_order_noninc_wb_fill": t_order_noninc_wb_fill();
       "t_lone_upgrade":        t_lone_upgrade();
+      "t_corner_maint_wait":   t_corner_maint_wait();
+      "t_corner_upgrade_wait": t_corner_upgrade_wait();
+      "t_corner_filter_wait":  t_corner_filter_wait();
       default:              $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();
