@@ -12,6 +12,38 @@
   longint corner_core_behind_maint;
   longint corner_parks;
 
+  // Every snoop on the core ports
+
+  typedef struct {
+    longint cycle;
+    int     core;
+    longint line;
+  } corner_snoop_t;
+
+  corner_snoop_t corner_snoops [$];
+
+  always @(posedge clk) begin
+    if (!rst) begin
+      for (int c = 0; c < CORES; c++) begin
+        bit [`HYL_SNP_W-1:0] snoop;
+        corner_snoop_t record;
+        snoop = core_snp_flit[c*`HYL_SNP_W+:`HYL_SNP_W];
+        if (core_snp_valid[c]) begin
+          record.cycle = cycle;
+          record.core  = c;
+          record.line  = longint'(snoop[`HYL_SNP_LINE]);
+          corner_snoops.push_back(record);
+        end
+      end
+    end
+  end
+
+  function automatic longint corner_snoop_at(int core, longint line, int first);
+    for (int i = first; i < corner_snoops.size(); i++)
+      if (corner_snoops[i].core == core && corner_snoops[i].line == line) return corner_snoops[i].cycle;
+    return -1;
+  endfunction
+
   task automatic corner_park_count(output longint value);
     read_event(EVT_PARK, value);
   endtask
@@ -48,6 +80,8 @@
   // is shared and upgraded, held M and written back or read unique, held E
   // and read unique by another core, or missed to slow memory. One core sits
   // on its snoops and two hold their CompAcks, so the walk meets open entries.
+  // Cores 6 and 7 then read the lines and run random traffic on them until
+  // the walk is done.
   task automatic corner_maint_round(int round, bit flush, bit range, int offset);
     longint lines[$];
     longint pair[$];
@@ -114,12 +148,18 @@
         // Reads that arrive behind the walk's transactions
         wait_cycles(40);
         foreach (lines[k]) if (k % 4 != 3) push(k % 4 == 2 ? 6 : 7, make_op(OP_LOAD, lines[k]));
+        for (int c = 6; c < 8; c++) begin
+          l2_hot[c] = lines;
+          l2_cfg[c].random_on = 1'b1;
+        end
         wait_cycles(260);
         l2_cfg[holder].hold_snoops = 1'b0;
         l2_cfg[6].hold_compacks = 1'b0;
         l2_cfg[7].hold_compacks = 1'b0;
       end
     join
+    l2_cfg[6].random_on = 1'b0;
+    l2_cfg[7].random_on = 1'b0;
     wait_idle();
     corner_count_meetings(lines, first, range);
     $display("round %0d %s, start %0d cycles after the requests: done in %0d cycles, bound %0d",
@@ -165,7 +205,9 @@
     longint parks_before;
     longint parks_after;
     int first;
+    int snooped;
     int upgrades;
+    int previous;
 
     set_lines(slice, set, CORNER_UPGRADE_LINES + 1, lines);
     order_mask(0, 16'hFFFE);
@@ -191,6 +233,7 @@
     grants = l2_stat[1].grants;
     corner_park_count(parks_before);
     first = commit_log.size();
+    snooped = corner_snoops.size();
     l2_cfg[2].hold_snoops = 1'b1;
     l2_cfg[3].cos = 1;
     if (round[0]) begin
@@ -230,6 +273,20 @@
     if (!round[0] && comps < CORNER_UPGRADE_LINES - 1 - CORNER_SNOOP_PLACES - 1)
       tb_error($sformatf("round %0d: %0d Comps, expected the parked Upgrades of held copies to get Comp",
                          round, comps));
+
+    // Upgrades past the first six parked for a snoop queue place in the order
+    // they arrived, so their SnpInvs to core 2 leave in that order. Lines that
+    // core 1 was snooped for are left out, as their requests changed.
+    previous = -1;
+    for (int k = CORNER_SNOOP_PLACES + 2; !round[0] && k < CORNER_UPGRADE_LINES; k++) begin
+      if (corner_snoop_at(1, lines[k], snooped) >= 0) continue;
+      if (previous >= 0 &&
+          corner_snoop_at(2, lines[k], snooped) < corner_snoop_at(2, lines[previous], snooped))
+        tb_error($sformatf("round %0d: SnpInv for Upgrade %0d left at cycle %0d, before Upgrade %0d's at %0d",
+                           round, k, corner_snoop_at(2, lines[k], snooped), previous,
+                           corner_snoop_at(2, lines[previous], snooped)));
+      previous = k;
+    end
     corner_parks += parks_after - parks_before;
     order_mask(0, 16'hFFFF);
     order_mask(1, 16'hFFFF);
@@ -314,6 +371,15 @@
       order_expect($sformatf("round %0d commits of the one-way set", round), expected, seen, lines,
                    labels);
     end
+
+    // With every way allowed, a miss that finds an empty way needs no victim.
+    // The others each send one snoop to one holder, so four held snoops and
+    // the four places of the snoop queue let eight through and the rest park.
+    if (mask == 16'hFFFF &&
+        parks_after - parks_before < misses - 2 * CORNER_SNOOP_PLACES - (INCLUSIVE ? WAYS - CORNER_FILLERS : 0))
+      tb_error($sformatf("round %0d: %0d parks, expected at least %0d behind the held victims",
+                         round, parks_after - parks_before,
+                         misses - 2 * CORNER_SNOOP_PLACES - (INCLUSIVE ? WAYS - CORNER_FILLERS : 0)));
 
     // Every core lets go of its lines before the next round
     for (int c = 0; c < 4; c++) begin
