@@ -1,7 +1,7 @@
 // Maintenance, Upgrade and filter-victim waits, included inside tb_top
 
   localparam int CORNER_MAINT_ROUNDS = 8;
-  localparam int CORNER_UPGRADE_ROUNDS = 8;
+  localparam int CORNER_UPGRADE_ROUNDS = 9;
   localparam int CORNER_UPGRADE_LINES = 12;
   localparam int CORNER_FILTER_ROUNDS = 6;
   localparam int CORNER_FILLERS = 12;
@@ -190,14 +190,23 @@
   // Upgrades that wait
 
   // Twelve lines of one set shared by cores 1 (S) and 2 (F) fill a filter
-  // set. Core 2 takes one snoop at a time and sits on it, so the slice's
-  // snoop queue fills and most of core 1's Upgrades park. Core 3's miss of a
-  // thirteenth line, with a class of one way, back-invalidates a victim
-  // among them at a different offset in each round, so some Upgrades find
-  // their copy invalidated. In odd rounds the line in the one-way class's
-  // way is shared by cores 1 and 2, so the miss replaces its LLC copy while
-  // core 1 upgrades it.
-  task automatic corner_upgrade_round(int round, int slice, int set);
+  // set, and the first of them sits alone in the LLC way of class 1. Core 2
+  // takes one snoop at a time and sits on it, so the slice's snoop queue
+  // fills and most of core 1's Upgrades park. Core 3's miss of a thirteenth
+  // line, with class 1, back-invalidates a victim among them (the filter
+  // victim, or the LLC way's line in the inclusive build). The miss comes
+  // after the Upgrades, before them while its memory read is slow and the
+  // LLC copy of the first line is replaced, or before them while core 1 sits
+  // on the victim's SnpInv, so that the victim's Upgrade waits and its copy
+  // is invalidated meanwhile.
+  typedef enum int {
+    UPGRADE_QUEUE,
+    UPGRADE_REPLACED,
+    UPGRADE_INVALIDATED,
+    UPGRADE_KINDS
+  } upgrade_e;
+
+  task automatic corner_upgrade_round(int round, upgrade_e kind, int slice, int set);
     longint lines[$];
     longint comps;
     longint data;
@@ -236,17 +245,32 @@
     snooped = corner_snoops.size();
     l2_cfg[2].hold_snoops = 1'b1;
     l2_cfg[3].cos = 1;
-    if (round[0]) begin
-      set_memory(400, 400, 400, 100, 0, 0);
-      push(3, make_op(OP_LOAD, lines[CORNER_UPGRADE_LINES]));
-      push(1, make_op(OP_DELAY, 0, AFTER_KEEP, 1'b0, 3 * round));
-      push(1, make_op(OP_STORE, lines[0]));
-      for (int k = 1; k < CORNER_UPGRADE_LINES; k++) push(1, make_op(OP_STORE, lines[k]));
-    end else begin
-      for (int k = 0; k < CORNER_UPGRADE_LINES; k++) push(1, make_op(OP_STORE, lines[k]));
-      push(3, make_op(OP_DELAY, 0, AFTER_KEEP, 1'b0, 4 * round + $urandom_range(40)));
-      push(3, make_op(OP_LOAD, lines[CORNER_UPGRADE_LINES]));
-    end
+    case (kind)
+      UPGRADE_QUEUE: begin
+        for (int k = 0; k < CORNER_UPGRADE_LINES; k++) push(1, make_op(OP_STORE, lines[k]));
+        push(3, make_op(OP_DELAY, 0, AFTER_KEEP, 1'b0, 4 * round + $urandom_range(40)));
+        push(3, make_op(OP_LOAD, lines[CORNER_UPGRADE_LINES]));
+      end
+      UPGRADE_REPLACED: begin
+        set_memory(400, 400, 400, 100, 0, 0);
+        push(3, make_op(OP_LOAD, lines[CORNER_UPGRADE_LINES]));
+        push(1, make_op(OP_DELAY, 0, AFTER_KEEP, 1'b0, 3 * round));
+        for (int k = 0; k < CORNER_UPGRADE_LINES; k++) push(1, make_op(OP_STORE, lines[k]));
+      end
+      default: begin
+        longint start;
+        l2_cfg[1].hold_snoops = 1'b1;
+        push(3, make_op(OP_LOAD, lines[CORNER_UPGRADE_LINES]));
+        start = cycle;
+        while (g_core[1].u_l2.snp_buffer.size() == 0 && cycle - start < 1000) @(posedge clk);
+        if (g_core[1].u_l2.snp_buffer.size() == 0)
+          tb_error($sformatf("round %0d: core 1 got no SnpInv for the victim", round));
+        wait_cycles($urandom_range(8));
+        for (int k = 0; k < CORNER_UPGRADE_LINES; k++) push(1, make_op(OP_STORE, lines[k]));
+        wait_cycles(100 + $urandom_range(100));
+        l2_cfg[1].hold_snoops = 1'b0;
+      end
+    endcase
     wait_cycles(500);
     corner_park_count(parks_after);
     l2_cfg[2].hold_snoops = 1'b0;
@@ -259,18 +283,19 @@
       if (commit_log[i].txn == `HYL_TXN_UPGRADE && commit_log[i].agent == 1) upgrades++;
     comps = l2_stat[1].comps - comps;
     data  = l2_stat[1].upgrade_data - data;
-    $display("round %0d: %0d Upgrades, %0d Comps, %0d answered with data, %0d parks while core 2 held its snoop",
-             round, upgrades, comps, data, parks_after - parks_before);
+    $display("round %0d (%s): %0d Upgrades, %0d Comps, %0d answered with data, %0d parks while core 2 held its snoop",
+             round, kind.name(), upgrades, comps, data, parks_after - parks_before);
     if (l2_stat[1].grants - grants != CORNER_UPGRADE_LINES)
       tb_error($sformatf("round %0d: core 1 got %0d grants for %0d stores", round,
                          l2_stat[1].grants - grants, CORNER_UPGRADE_LINES));
 
     // Core 2's one snoop credit and the four places of the snoop queue let
     // five jobs through, so the other Upgrades must park
-    if (!round[0] && parks_after - parks_before < CORNER_UPGRADE_LINES - 1 - CORNER_SNOOP_PLACES)
+    if (kind != UPGRADE_REPLACED &&
+        parks_after - parks_before < CORNER_UPGRADE_LINES - 1 - CORNER_SNOOP_PLACES)
       tb_error($sformatf("round %0d: only %0d parks with %0d Upgrades behind a full snoop queue",
                          round, parks_after - parks_before, CORNER_UPGRADE_LINES));
-    if (!round[0] && comps < CORNER_UPGRADE_LINES - 1 - CORNER_SNOOP_PLACES - 1)
+    if (kind != UPGRADE_REPLACED && comps < CORNER_UPGRADE_LINES - 1 - CORNER_SNOOP_PLACES - 1)
       tb_error($sformatf("round %0d: %0d Comps, expected the parked Upgrades of held copies to get Comp",
                          round, comps));
 
@@ -278,7 +303,7 @@
     // they arrived, so their SnpInvs to core 2 leave in that order. Lines that
     // core 1 was snooped for are left out, as their requests changed.
     previous = -1;
-    for (int k = CORNER_SNOOP_PLACES + 2; !round[0] && k < CORNER_UPGRADE_LINES; k++) begin
+    for (int k = CORNER_SNOOP_PLACES + 2; kind != UPGRADE_REPLACED && k < CORNER_UPGRADE_LINES; k++) begin
       if (corner_snoop_at(1, lines[k], snooped) >= 0) continue;
       if (previous >= 0 &&
           corner_snoop_at(2, lines[k], snooped) < corner_snoop_at(2, lines[previous], snooped))
@@ -287,6 +312,12 @@
                            corner_snoop_at(2, lines[previous], snooped)));
       previous = k;
     end
+
+    // The victim's Upgrade waited behind the back-invalidation, which took
+    // core 1's copy, so it must be answered with data
+    if (kind == UPGRADE_INVALIDATED && data == 0)
+      tb_error($sformatf("round %0d: no Upgrade was answered with data after its copy was invalidated",
+                         round));
     corner_parks += parks_after - parks_before;
     order_mask(0, 16'hFFFF);
     order_mask(1, 16'hFFFF);
@@ -305,7 +336,8 @@
     slice = $urandom_range(7);
     set   = $urandom_range((1 << `HYL_SET_W) - CORNER_UPGRADE_ROUNDS);
     for (int round = 0; round < CORNER_UPGRADE_ROUNDS; round++)
-      corner_upgrade_round(round, (slice + round / 2) % 8, set + round);
+      corner_upgrade_round(round, upgrade_e'(round % int'(UPGRADE_KINDS)), (slice + round / 3) % 8,
+                           set + round);
     queue_watch_on = 1'b0;
     print_stats();
     $display("COVER upgrade_comp=%0d upgrade_data=%0d snoops_on_pinned=%0d parks=%0d",
