@@ -2591,6 +2591,7 @@ module tb_top #(
   `include "tb_tests_queues.svh"
   `include "tb_tests_order.svh"
   `include "tb_tests_mut_commit.svh"
+  `include "tb_tests_gaps.svh"
 
   // Test selection
 
@@ -2720,6 +2721,8 @@ module tb_top #(
       "t_order_set_wb_leave":  t_order_set_wb_leave();
       "t_order_noninc_wb_fill": t_order_noninc_wb_fill();
       "t_lone_upgrade":        t_lone_upgrade();
+      "t_crossed_evictions":   t_crossed_evictions();
+      "t_io_ecc_uncorr":       t_io_ecc_uncorr();
       default:              $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();
