@@ -132,9 +132,14 @@
     push(b, make_op(OP_STORE, y));
     push(b, make_op(OP_EVICT, y, AFTER_KEEP, 1'b1));
     push(b, make_op(OP_LOAD, x));
-    wait_grants(b, grants_b + 1, $sformatf("%s, B's read of X", what));
-    if (l2_state(b, x) == ST_I)
-      tb_error($sformatf("%s: B did not install X", what));
+    start = cycle;
+    while (find_commit(first, x, `HYL_TXN_READ_SHARED, b) < 0) begin
+      @(posedge clk);
+      if (cycle - start > 5000) begin
+        tb_error($sformatf("%s: B's ReadShared X not granted", what));
+        break;
+      end
+    end
 
     // A's WriteBack X reaches the home behind B's grant of X
     wait_cycles(offset);
@@ -142,9 +147,13 @@
     wait_cycles(hold_acks ? 40 : offset);
 
     // B answers SnpUnique Y from its writeback buffer, with its WriteBack
-    // data already sitting in the block
+    // data already sitting in the block. Both grants must then be taken
+    // while both WriteBacks wait.
     l2_cfg[b].hold_snoops = 1'b0;
     wait_grants(a, grants_a + 1, $sformatf("%s, A's read of Y", what));
+    wait_grants(b, grants_b + 1, $sformatf("%s, B's read of X", what));
+    if (l2_state(b, x) == ST_I)
+      tb_error($sformatf("%s: B did not install X", what));
     if (l2_stat[b].wb_buffer_hits != wb_hits_b + 1)
       tb_error($sformatf("%s: SnpUnique Y did not meet B's writeback buffer", what));
     if (l2_state(a, y) != ST_M)
@@ -349,6 +358,85 @@
     set = 4 + 8 * $urandom_range(((1 << `HYL_SET_W) - 200) / 8);
     for (int round = 0; round < 16; round++) io_ecc_round(round, set + 8 * round);
     u_io.print_stats();
+    print_stats();
+    final_sweep();
+  endtask
+
+  // Maintenance that writes a line with an uncorrectable error to memory
+  task automatic maint_ecc_round(int round, int set);
+    longint line;
+    longint lines[$];
+    longint writes_before;
+    bit [511:0] flipped;
+    bit [511:0] seen;
+    bit [31:0] count;
+    bit [31:0] log_value;
+    bit [31:0] status;
+    longint uncorrectable;
+    longint corrected;
+    int slice;
+    int beat;
+    int bit_index;
+    bit flush;
+    string what;
+
+    slice = round % 8;
+    flush = round % 2;
+    beat  = (round / 2) % 2;
+    line  = make_line(slice, set, (longint'(5) << 24) | (longint'(round) << 14) | 9);
+    lines = '{line};
+    remember(line);
+    what = $sformatf("round %0d one-line %s of line %0h (slice %0d set %0h, error in beat %0d)",
+                     round, flush ? "flush" : "clean", line, slice, set, beat);
+
+    // Dirty in the LLC with no holder
+    push(round % CORES, make_op(OP_STORE, line, AFTER_EVICT));
+    wait_idle();
+
+    apb_read(REG_ECC_COUNT + 12'(8 * slice), count);
+    corrected     = count[15:0];
+    uncorrectable = count[31:16];
+    apb_write(REG_ECC_LOG + 12'(8 * slice), ECC_LOG_VALID);
+    apb_write(REG_IRQ_STATUS, IRQ_ECC_UNCORR);
+
+    bit_index = $urandom_range(3) * 64 + $urandom_range(62);
+    flip_all_ways(line, beat, bit_index);
+    flip_all_ways(line, beat, bit_index + 1);
+    flipped = '0;
+    flipped[beat * 256 + bit_index]     = 1'b1;
+    flipped[beat * 256 + bit_index + 1] = 1'b1;
+
+    writes_before = memory_writes();
+    maint_run(maint_range(flush, line, line), 2, status);
+
+    // The line goes to memory as it was read, flipped bits and all
+    if (memory_writes() - writes_before != 1)
+      tb_error($sformatf("%s: %0d memory writes", what, memory_writes() - writes_before));
+    seen = memory_line(line);
+    if (hyl_ref_memory_check(line, seen ^ flipped, cycle) != 0)
+      tb_error($sformatf("%s: memory holds %0h, not the line as read from the LLC", what, seen));
+    apb_expect(REG_ECC_COUNT + 12'(8 * slice), 32'((uncorrectable + 1) << 16 | corrected),
+               $sformatf("%s: ECC_COUNT", what));
+    apb_read(REG_ECC_LOG + 12'(8 * slice), log_value);
+    if (!log_value[31] || log_value[17:16] != set[1:0] || log_value[12:5] != set[9:2] ||
+        log_value[0] != beat[0] || log_value[30:18] != 0 || log_value[15:13] != 0)
+      tb_error($sformatf("%s: ECC_LOG[%0d] = %0h", what, slice, log_value));
+    apb_expect(REG_IRQ_STATUS, IRQ_ECC_UNCORR, $sformatf("%s: IRQ_STATUS", what), IRQ_ECC_UNCORR);
+    apb_write(REG_IRQ_STATUS, IRQ_ECC_UNCORR);
+
+    // The model still holds the data before the flip, so a full write
+    // replaces the line before anyone reads it again
+    u_io.write(0, addr_of(line), 1, 5);
+    wait_io($sformatf("%s, full write", what));
+    push((round + 1) % CORES, make_op(OP_LOAD, line, AFTER_DROP));
+    wait_idle();
+  endtask
+
+  task automatic t_maint_ecc_uncorr();
+    int set;
+    start_test();
+    set = 8 * $urandom_range(((1 << `HYL_SET_W) - 100) / 8);
+    for (int round = 0; round < 8; round++) maint_ecc_round(round, set + 8 * round);
     print_stats();
     final_sweep();
   endtask

@@ -2723,6 +2723,7 @@ module tb_top #(
       "t_lone_upgrade":        t_lone_upgrade();
       "t_crossed_evictions":   t_crossed_evictions();
       "t_io_ecc_uncorr":       t_io_ecc_uncorr();
+      "t_maint_ecc_uncorr":    t_maint_ecc_uncorr();
       default:              $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();
