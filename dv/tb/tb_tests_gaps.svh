@@ -36,17 +36,13 @@
     return -1;
   endfunction
 
-  // Crossed evictions, replayed from the credit model
-  //
-  // This is the trace that deadlocked the credit model under the superseded
-  // L2 rule, driven with one snoop credit, one response credit and two data
-  // credits per core. A holds X in M and B holds Y in E. A asks for Y with
-  // ReadUnique and sends WriteBack X, X is back-invalidated by D's miss and A
-  // answers from its writeback buffer. B stores to Y, sends WriteBack Y and
-  // asks for X. The home grants X to B and Y to A, and each WriteBack waits
-  // behind the other core's grant. B's WriteBack data takes both of B's data
-  // credits before B's SnpUnique answer must follow with data, so the block
-  // has to take the beats of a WriteBack that cannot be served yet.
+  // The credit model's counterexample of the superseded L2 rule. A holds X
+  // in M and B holds Y in E. A sends ReadUnique Y and WriteBack X, D's miss
+  // back-invalidates X and A answers from its writeback buffer. B stores to
+  // Y, sends WriteBack Y and ReadShared X. The home grants X to B and Y to A,
+  // and each WriteBack queues behind the other core's grant. Note that B's
+  // WriteBack data holds both of B's data credits until the block takes it,
+  // and B's answer to SnpUnique Y needs them.
   task automatic crossed_round(int round, int slice, int set, bit hold_acks, int offset);
     longint lines[$];
     longint other[$];
@@ -193,7 +189,7 @@
       tb_error($sformatf("%s: final states A X=%0d Y=%0d, B X=%0d Y=%0d", what, l2_state(a, x),
                          l2_state(a, y), l2_state(b, x), l2_state(b, y)));
 
-    // Third readers see A's store to X and B's store to Y
+    // Third readers of both lines
     push(c, make_op(OP_LOAD, x, AFTER_DROP));
     push(d, make_op(OP_LOAD, y, AFTER_DROP));
     wait_idle();
