@@ -436,3 +436,58 @@
     print_stats();
     final_sweep();
   endtask
+
+  // Event counters over one operation on lines held every way
+  task automatic maint_events_round(bit flush, bit range);
+    longint lines[$];
+    longint extra[$];
+    longint counts[8];
+    longint snoops;
+    longint reads;
+    longint writes;
+    maint_op_t op;
+    bit [31:0] status;
+    string what;
+
+    maint_lines(24, lines);
+    maint_hold(lines, extra);
+    if (range) op = maint_range(flush, lines[0], lines[$]);
+    else op = maint_set_way(flush, int'(lines[0][`HYL_SET_W-1:0]), int'(lines[$][`HYL_SET_W-1:0]));
+    what = maint_name(op);
+
+    for (int e = 0; e < 8; e++) apb_write(REG_EVT_COUNT + 12'(4 * e), 0);
+    snoops = sum_stat("snoops");
+    reads  = memory_reads();
+    writes = memory_writes();
+    maint_run(op, 2 * (lines.size() + extra.size()), status);
+    wait_cycles(4);
+    for (int e = 0; e < 8; e++) read_event(e, counts[e]);
+
+    if (counts[EVT_READ_HIT] != 0 || counts[EVT_READ_MISS] != 0)
+      tb_error($sformatf("%s: READ_HIT %0d and READ_MISS %0d", what, counts[EVT_READ_HIT],
+                         counts[EVT_READ_MISS]));
+    if (counts[EVT_SNOOP] != sum_stat("snoops") - snoops)
+      tb_error($sformatf("%s: SNOOP counted %0d of %0d snoops", what, counts[EVT_SNOOP],
+                         sum_stat("snoops") - snoops));
+    if (counts[EVT_MEM_WRITE] != memory_writes() - writes)
+      tb_error($sformatf("%s: MEM_WRITE counted %0d of %0d memory writes", what,
+                         counts[EVT_MEM_WRITE], memory_writes() - writes));
+    if (counts[EVT_MEM_READ] != memory_reads() - reads)
+      tb_error($sformatf("%s: MEM_READ counted %0d of %0d memory reads", what,
+                         counts[EVT_MEM_READ], memory_reads() - reads));
+    if (counts[EVT_WRITE_BACK] != 0 || counts[EVT_ECC_CORRECTED] != 0)
+      tb_error($sformatf("%s: WRITE_BACK %0d and ECC_CORRECTED %0d without WriteBacks or errors",
+                         what, counts[EVT_WRITE_BACK], counts[EVT_ECC_CORRECTED]));
+    if (sum_stat("snoops") == snoops || memory_writes() == writes)
+      tb_error($sformatf("%s: %0d snoops and %0d memory writes, nothing to count", what,
+                         sum_stat("snoops") - snoops, memory_writes() - writes));
+    $display("%s: %0d snoops, %0d memory writes", what, counts[EVT_SNOOP], counts[EVT_MEM_WRITE]);
+    check_memory(lines, what);
+  endtask
+
+  task automatic t_maint_events();
+    start_test();
+    for (int round = 0; round < 4; round++) maint_events_round(round % 2, round / 2);
+    print_stats();
+    final_sweep();
+  endtask

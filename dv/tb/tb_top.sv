@@ -2724,6 +2724,7 @@ module tb_top #(
       "t_crossed_evictions":   t_crossed_evictions();
       "t_io_ecc_uncorr":       t_io_ecc_uncorr();
       "t_maint_ecc_uncorr":    t_maint_ecc_uncorr();
+      "t_maint_events":        t_maint_events();
       default:              $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();
