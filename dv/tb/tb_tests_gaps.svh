@@ -437,7 +437,7 @@
     final_sweep();
   endtask
 
-  // Event counters over one operation on lines held every way
+  // Event counters and the two DONE clears over one operation on lines held every way
   task automatic maint_events_round(bit flush, bit range);
     longint lines[$];
     longint extra[$];
@@ -459,8 +459,36 @@
     snoops = sum_stat("snoops");
     reads  = memory_reads();
     writes = memory_writes();
-    maint_run(op, 2 * (lines.size() + extra.size()), status);
-    wait_cycles(4);
+    maint_start(op);
+    do begin
+      apb_read(REG_MAINT_STATUS, status);
+      if (cycle - maint_start_cycle > maint_bound(op, 2 * (lines.size() + extra.size())) + 16) begin
+        tb_error($sformatf("%s not done within its walk bound", what));
+        ->dump_open;
+        return;
+      end
+    end while (!(status & MAINT_DONE));
+    ref_check(hyl_ref_maint_done(cycle));
+    if (status != MAINT_DONE) tb_error($sformatf("%s: MAINT_STATUS %0h at DONE", what, status));
+
+    // DONE and IRQ_STATUS.MAINT_DONE clear separately
+    if (flush) begin
+      apb_write(REG_MAINT_STATUS, MAINT_DONE);
+      apb_expect(REG_MAINT_STATUS, 0, $sformatf("%s: MAINT_STATUS after clearing DONE", what));
+      apb_expect(REG_IRQ_STATUS, IRQ_MAINT_DONE,
+                 $sformatf("%s: IRQ_STATUS after clearing DONE", what), IRQ_MAINT_DONE);
+      apb_write(REG_IRQ_STATUS, IRQ_MAINT_DONE);
+    end else begin
+      apb_write(REG_IRQ_STATUS, IRQ_MAINT_DONE);
+      apb_expect(REG_IRQ_STATUS, 0, $sformatf("%s: IRQ_STATUS after clearing MAINT_DONE", what),
+                 IRQ_MAINT_DONE);
+      apb_expect(REG_MAINT_STATUS, MAINT_DONE,
+                 $sformatf("%s: MAINT_STATUS after clearing IRQ_STATUS.MAINT_DONE", what));
+      apb_write(REG_MAINT_STATUS, MAINT_DONE);
+    end
+    apb_expect(REG_MAINT_STATUS, 0, $sformatf("%s: MAINT_STATUS after both clears", what));
+    apb_expect(REG_IRQ_STATUS, 0, $sformatf("%s: IRQ_STATUS after both clears", what),
+               IRQ_MAINT_DONE);
     for (int e = 0; e < 8; e++) read_event(e, counts[e]);
 
     if (counts[EVT_READ_HIT] != 0 || counts[EVT_READ_MISS] != 0)
