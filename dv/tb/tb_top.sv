@@ -2592,6 +2592,7 @@ module tb_top #(
   `include "tb_tests_order.svh"
   `include "tb_tests_mut_commit.svh"
   `include "tb_tests_corner.svh"
+  `include "tb_tests_gaps.svh"
 
   // Test selection
 
@@ -2724,6 +2725,10 @@ module tb_top #(
       "t_corner_maint_wait":   t_corner_maint_wait();
       "t_corner_upgrade_wait": t_corner_upgrade_wait();
       "t_corner_filter_wait":  t_corner_filter_wait();
+      "t_crossed_evictions":   t_crossed_evictions();
+      "t_io_ecc_uncorr":       t_io_ecc_uncorr();
+      "t_maint_ecc_uncorr":    t_maint_ecc_uncorr();
+      "t_maint_events":        t_maint_events();
       default:              $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();
