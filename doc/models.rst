@@ -296,7 +296,7 @@ case in ``dv/tests/cases``.
        the other core's unacknowledged grant.
      - An L2 reserves its reply buffer before it requests, takes read data
        without waiting for an eviction, and sends CompAck at once.
-     - none
+     - ``t_crossed_evictions``
    * - ``OLD_IOREADY_WITHOUT_ERROR`` (both builds)
      - A partial I/O write misses, its memory read fails, and the line comes
        back without an error flag. The bridge merges and commits garbage.

@@ -279,8 +279,9 @@ reason.
   two cores, each in a run of its own, and checks one clean or flush
   transaction on the line rather than the walk. The credit model has two
   lines and two cores. The pipeline model is cut to one bank, no replacement
-  policy and a one-way filter. No directed test replays the credit model's
-  counterexample.
+  policy and a one-way filter. The credit model's counterexample is
+  replayed at the ports by t_crossed_evictions, which an L2 model under
+  the old rule deadlocks.
 - A walk by address issues a maintenance transaction for every line of the
   range that maps to the slice, cached or not, each taking a tracker entry,
   rather than a scan pass that skips lines no cache holds.
