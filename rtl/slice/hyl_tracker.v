@@ -546,7 +546,20 @@ module hyl_tracker #(
   assign s1_snp_kept = e_snp_kept[s1_id];
   assign s1_comp_mode = e_comp_mode[s1_id];
   assign s1_fill_err = e_fill_err[s1_id];
-  assign s1_set_head = e_member[s1_id] && (e_reason[s1_id] == `HYL_WAIT_SET) && e_queue_head[s1_id];
+
+  // Set heads for the set-wait check. An entry that holds a writeback buffer
+  // entry outside a victim phase took it as the head of that queue, which it
+  // joined as its set's head or with no set waiters. Every set waiter is
+  // younger, so it chooses its way ahead of them.
+  wire [NUM_IDS-1:0] e_held = e_wb_reserved & ~e_victim_phase;
+  reg [NUM_IDS-1:0] e_set_first;
+  always @(*) begin
+    for (i = 0; i < NUM_IDS; i = i + 1) begin
+      e_set_first[i] = (e_member[i] && (e_reason[i] == `HYL_WAIT_SET) && e_queue_head[i]) ||
+          e_held[i];
+    end
+  end
+  assign s1_set_head = e_set_first[s1_id];
 
   // Writeback buffer entries reserved ahead of need
   reg [1:0] pool_count_reg;
@@ -579,7 +592,7 @@ module hyl_tracker #(
     end else begin
       w_old_reason_reg  <= e_reason[d_id];
       w_member_reg      <= e_member[d_id];
-      w_held_reg        <= e_wb_reserved[d_id] && !e_victim_phase[d_id];
+      w_held_reg        <= e_held[d_id];
       w_snpq_head_reg   <= d_snpq_member && e_queue_head[d_id];
       w_snpq_second_reg <= d_snpq_member && e_queue_second[d_id];
       snpq_leave_reg    <= snpq_leave;
