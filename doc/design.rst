@@ -136,7 +136,11 @@ stage. The count is exact, because the same-set rule keeps every other pass
 on that set out of the pipeline while this pass is in decide and write, and
 a set's queue changes only at a write stage. A new request whose set has
 waiters parks behind them even when a way is free, which keeps the age order
-that the specification asks for ("Meetings on one line or resource").
+that the specification asks for ("Meetings on one line or resource"). An
+entry that holds a writeback buffer entry outside a victim phase passes as
+its set's head. It took the entry as the head of that queue, which it
+joined as its set's head or when its set had no waiters, so every waiter of
+the set is younger and it chooses its way first.
 
 Retirements and mask writes are not passes, so a wake event can fire while
 the pass that is about to park is still in flight. The pipeline therefore

@@ -658,7 +658,10 @@ reads, fills, grants and commits that follow depend on memory and snoop
 responses, so their order among the waiters is free. A miss never chooses a
 victim way while an older waiter of its set that may take that way is still
 waiting. Both masks are taken as they are held at the younger request's
-pass. A hit locks its own way whatever waits.
+pass. A hit locks its own way whatever waits. A waiter of a set that leaves
+its set's queue to wait for a writeback buffer entry keeps its age in the
+set, so once it has the entry it chooses its way ahead of every younger
+waiter of the set.
 
 The oldest waiter of a set is woken when an entry that holds a way in the
 set retires, and by every accepted mask write (see `Configuration`_). When

@@ -317,7 +317,7 @@ reason.
   (t_ddat_hotspot). The specification leaves that order free and bounds the
   wait only by the retirement bound.
 - Waiters are not always served in age order, against the specification's
-  statement that no waiter is overtaken. Two tests fail on it:
+  statement that no waiter is overtaken. One test fails on it:
   - `t_order_wb_entries/noninc`: a non-inclusive WriteBack whose fill needs
     a writeback buffer entry for a dirty victim is not counted as parked and
     writes its victim before an older miss that had parked for an entry
@@ -327,15 +327,13 @@ reason.
     slot cannot wait in the buffer-entry queue. A fix would let the slots
     wait there and hand the victim writer the entry that the queue gives
     (about three flops). It has not been made.
-  - `t_order_set_wb_leave/inc`: the oldest waiter of a set, woken by a mask
-    write into a dirty way while all eight writeback buffer entries are
-    reserved, does not get the entry freed at cycle 5,639. A younger
-    ReadShared takes it for a back-invalidation at 5,649, and the waiter's
-    victim is written only at 7,117 (seed 209, slice 1, third round). The
-    non-inclusive run (seed 210) passes.
 
   The other t_order_* tests pass in both builds. No test shows a retirement
-  past the bound.
+  past the bound. Two more cases were found by reading the tracker and have
+  no test: a set's head that parks for a snoop queue place and is woken
+  later still parks behind younger waiters of its set, and an entry that
+  holds a writeback buffer entry but finds its way taken joins its set's
+  queue again at the tail.
 - One mutant row was removed because its line is gone (the drawn response
   id of the tracker's response sender).
 - Faults tried while drawing rows that no test catches and that were left
