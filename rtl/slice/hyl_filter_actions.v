@@ -540,8 +540,11 @@ module hyl_filter_actions (
           a_act      = `HYL_ACT_PARK;
           a_retry_ok = 1'b1;
         end else if (owner_writeback && !d_hit && d_vict_valid && d_vict_dirty) begin
-          // The victim goes to memory first, through the victim writer
+          // The victim goes to memory first, through the victim writer. The
+          // write stage parks the slot for a writeback buffer entry, or while
+          // the writer serves another slot.
           a_vw_claim = 1'b1;
+          a_need_wb  = 1'b1;
           a_way_sel  = `HYL_WAYSEL_VICTIM;
         end else begin
           a_act    = `HYL_ACT_GRANT;

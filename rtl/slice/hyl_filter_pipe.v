@@ -100,10 +100,13 @@ module hyl_filter_pipe #(
     output wire [`HYL_LINE_W-SET_W-4:0] v_tag,
     output wire [   `HYL_NUM_CORES-1:0] v_vector,
 
-    // Victim writer's writeback buffer entry, data read and send
-    input  wire                         vw_wb_ready,
+    // Victim writer's writeback buffer entry, state, data read and send
+    input  wire                         vw_reserve_valid,
+    input  wire [      `HYL_CORE_W-1:0] vw_reserve_slot,
     input  wire [        `HYL_WB_W-1:0] vw_wb_index,
-    output wire                         vw_wb_take,
+    output wire                         vw_idle,
+    output wire                         vw_reserved,
+    output wire [      `HYL_CORE_W-1:0] vw_slot,
     input  wire                         da_done_valid,
     input  wire [      `HYL_SLOT_W-1:0] da_done_slot,
     input  wire                         vw_send_free,
@@ -398,32 +401,36 @@ module hyl_filter_pipe #(
   hyl_victim_writer #(
       .SET_W(SET_W)
   ) u_victim_writer (
-      .clk        (clk),
-      .rst        (rst),
-      .claim_valid(w_side && w_writer_claim_reg),
-      .claim_slot (w_id[`HYL_CORE_W-1:0]),
-      .claim_set  (w_set),
-      .claim_way  (w_llc_way),
-      .wb_ready   (vw_wb_ready),
-      .wb_index   (vw_wb_index),
-      .claim_take (vw_wb_take),
-      .read_valid (d_valid && d_writer_read_reg),
-      .read_tag   (d_tag),
-      .done_valid (da_done_valid),
-      .done_slot  (da_done_slot),
-      .send_free  (vw_send_free),
-      .claimed    (writer_claimed),
-      .busy       (writer_busy),
-      .slot       (writer_slot),
-      .set        (writer_set),
-      .way        (writer_way),
-      .index      (writer_index),
-      .tag        (vw_send_tag),
-      .send_valid (vw_send_valid)
+      .clk          (clk),
+      .rst          (rst),
+      .reserve_valid(vw_reserve_valid),
+      .reserve_slot (vw_reserve_slot),
+      .wb_index     (vw_wb_index),
+      .claim_valid  (w_side && w_writer_claim_reg),
+      .claim_slot   (w_id[`HYL_CORE_W-1:0]),
+      .claim_set    (w_set),
+      .claim_way    (w_llc_way),
+      .drop_valid   (w_side && !w_writer_claim_reg && (w_id == writer_id)),
+      .read_valid   (d_valid && d_writer_read_reg),
+      .read_tag     (d_tag),
+      .done_valid   (da_done_valid),
+      .done_slot    (da_done_slot),
+      .send_free    (vw_send_free),
+      .idle         (vw_idle),
+      .reserved     (vw_reserved),
+      .claimed      (writer_claimed),
+      .busy         (writer_busy),
+      .slot         (writer_slot),
+      .set          (writer_set),
+      .way          (writer_way),
+      .index        (writer_index),
+      .tag          (vw_send_tag),
+      .send_valid   (vw_send_valid)
   );
 
   assign vw_send_index = writer_index;
   assign vw_send_set   = writer_set;
+  assign vw_slot       = writer_slot;
 
   // Ways that the tracker does not see go free: a filter way whose entry
   // holds no LLC way, and the victim writer's way. Entries parked on a set

@@ -256,8 +256,12 @@ module hyl_slice #(
   wire wb_cancel_valid;
   wire [`HYL_WB_W-1:0] wb_cancel_index;
   wire wb_idle;
-  wire tracker_wb_ready;
-  wire vw_wb_take;
+  wire vw_reserve_valid;
+  wire [`HYL_CORE_W-1:0] vw_reserve_slot;
+  wire [`HYL_WB_W-1:0] vw_wb_index;
+  wire vw_idle;
+  wire vw_reserved;
+  wire [`HYL_CORE_W-1:0] vw_slot;
   wire vw_send_valid;
   wire [`HYL_WB_W-1:0] vw_send_index;
   wire [`HYL_LINE_W-1:0] vw_send_line;
@@ -329,7 +333,7 @@ module hyl_slice #(
       .rd_done_valid     (rd_done_valid),
       .rd_done_entry     (rd_done_entry),
       .rd_done_err       (rd_done_err),
-      .wb_alloc_ready    (tracker_wb_ready),
+      .wb_alloc_ready    (wb_alloc_ready),
       .wb_alloc_index    (wb_alloc_index),
       .wb_alloc_valid    (wb_alloc_valid),
       .wb_send_valid     (wb_send_valid),
@@ -337,6 +341,13 @@ module hyl_slice #(
       .wb_send_line      (wb_send_line),
       .wb_cancel_valid   (wb_cancel_valid),
       .wb_cancel_index   (wb_cancel_index),
+      .vw_reserve_valid  (vw_reserve_valid),
+      .vw_reserve_slot   (vw_reserve_slot),
+      .vw_wb_index       (vw_wb_index),
+      .vw_idle           (vw_idle),
+      .vw_reserved       (vw_reserved),
+      .vw_slot           (vw_slot),
+      .vw_index          (vw_send_index),
       .req_want          (req_want),
       .arb_grant         (arb_grant),
       .req_class         (req_class),
@@ -512,9 +523,12 @@ module hyl_slice #(
       .commit_excl     (commit_excl),
       .commit_llc_dirty(commit_llc_dirty),
       .commit_read_err (commit_read_err),
-      .wb_alloc_ready  (wb_alloc_ready),
-      .wb_alloc_index  (wb_alloc_index),
-      .vw_wb_take      (vw_wb_take),
+      .vw_reserve_valid(vw_reserve_valid),
+      .vw_reserve_slot (vw_reserve_slot),
+      .vw_wb_index     (vw_wb_index),
+      .vw_idle         (vw_idle),
+      .vw_reserved     (vw_reserved),
+      .vw_slot         (vw_slot),
       .wb_send_valid   (wb_send_valid),
       .vw_send_valid   (vw_send_valid),
       .vw_send_index   (vw_send_index),
@@ -615,7 +629,7 @@ module hyl_slice #(
       .rd_done_err      (rd_done_err),
       .wb_alloc_ready   (wb_alloc_ready),
       .wb_alloc_index   (wb_alloc_index),
-      .wb_alloc_valid   (wb_alloc_valid || vw_wb_take),
+      .wb_alloc_valid   (wb_alloc_valid),
       .wb_send_valid    (wb_send_valid || vw_send_valid),
       .wb_send_index    (wb_send_valid ? wb_send_index : vw_send_index),
       .wb_send_line     (wb_send_valid ? wb_send_line : vw_send_line),
@@ -697,10 +711,6 @@ module hyl_slice #(
   // Mask writes wake every entry parked on a set, and so do the filter's
   // releases that no tracker event covers
   assign wake_update = cfg_mask_update || sf_wake;
-
-  // Writeback buffer: the victim writer of the non-inclusive build takes an
-  // entry in a cycle the tracker leaves, and sends when the tracker does not
-  assign tracker_wb_ready = wb_alloc_ready && !vw_wb_take;
 
   // Event pulses. A non-inclusive request can start with filter work, so its
   // LLC lookup result decides hit or miss.

@@ -249,10 +249,13 @@ module hyl_tag_pipe #(
     input wire                      a_commit_excl,
     input wire                      a_commit_dirty,
 
-    // Victim writer's writeback buffer entry and send, and retirements
-    input  wire                   vw_wb_ready,
+    // Victim writer's writeback buffer entry, state and send, and retirements
+    input  wire                   vw_reserve_valid,
+    input  wire [`HYL_CORE_W-1:0] vw_reserve_slot,
     input  wire [  `HYL_WB_W-1:0] vw_wb_index,
-    output wire                   vw_wb_take,
+    output wire                   vw_idle,
+    output wire                   vw_reserved,
+    output wire [`HYL_CORE_W-1:0] vw_slot,
     input  wire                   vw_send_free,
     output wire                   vw_send_valid,
     output wire [  `HYL_WB_W-1:0] vw_send_index,
@@ -752,9 +755,12 @@ module hyl_tag_pipe #(
           .w_sf_reread      (w_sf_reread),
           .v_tag            (sf_reread_early_tag),
           .v_vector         (sf_reread_early_vector),
-          .vw_wb_ready      (vw_wb_ready),
+          .vw_reserve_valid (vw_reserve_valid),
+          .vw_reserve_slot  (vw_reserve_slot),
           .vw_wb_index      (vw_wb_index),
-          .vw_wb_take       (vw_wb_take),
+          .vw_idle          (vw_idle),
+          .vw_reserved      (vw_reserved),
+          .vw_slot          (vw_slot),
           .da_done_valid    (da_done_valid),
           .da_done_slot     (da_done_slot),
           .vw_send_free     (vw_send_free),
@@ -805,7 +811,9 @@ module hyl_tag_pipe #(
       assign d_holds                = 1'b0;
       assign d_vw_read              = 1'b0;
       assign d_vw_mine              = 1'b0;
-      assign vw_wb_take             = 1'b0;
+      assign vw_idle                = 1'b1;
+      assign vw_reserved            = 1'b0;
+      assign vw_slot                = {`HYL_CORE_W{1'b0}};
       assign vw_send_valid          = 1'b0;
       assign vw_send_index          = {`HYL_WB_W{1'b0}};
       assign vw_send_line           = {`HYL_LINE_W{1'b0}};
@@ -820,7 +828,8 @@ module hyl_tag_pipe #(
         a_sf_state_write,
         a_sf_state,
         a_vw_claim,
-        vw_wb_ready,
+        vw_reserve_valid,
+        vw_reserve_slot,
         vw_wb_index,
         vw_send_free,
         retire_valid,

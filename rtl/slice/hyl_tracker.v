@@ -85,6 +85,15 @@ module hyl_tracker #(
     output wire                    wb_cancel_valid,
     output wire [   `HYL_WB_W-1:0] wb_cancel_index,
 
+    // Victim writer of the non-inclusive build
+    output wire                    vw_reserve_valid,
+    output wire [ `HYL_CORE_W-1:0] vw_reserve_slot,
+    output wire [   `HYL_WB_W-1:0] vw_wb_index,
+    input  wire                    vw_idle,
+    input  wire                    vw_reserved,
+    input  wire [ `HYL_CORE_W-1:0] vw_slot,
+    input  wire [   `HYL_WB_W-1:0] vw_index,
+
     // Tag pipeline
     output wire [              39:0] req_want,
     input  wire [              39:0] arb_grant,
@@ -610,7 +619,10 @@ module hyl_tracker #(
   // needing the entry it holds gives it back at once.
   wire w_held = w_held_reg;
   wire w_snpq_head = w_snpq_head_reg || (w_snpq_second_reg && snpq_leave_reg);
-  wire wb_ok = w_held || ((pool_count_reg != 2'd0) && !wb_waiters);
+  // A writeback slot's claim also needs the victim writer, which serves one
+  // victim at a time
+  wire wb_ok = w_held ||
+      ((pool_count_reg != 2'd0) && !wb_waiters && (vw_idle || !w_id[`HYL_ID_W-1]));
   wire snpq_ok = snpq_avail && (!snpq_waiters || w_snpq_head);
   wire hold_wb = w_need_wb && !wb_ok;
   wire hold_snpq = w_need_snpq && !snpq_ok;
@@ -633,11 +645,13 @@ module hyl_tracker #(
   assign w_home_slot = `HYL_SLOT_WB_OUT + {3'b000, e_wb_index[w_id]};
 
   // The parked head of the writeback buffer queue takes an entry, except in a
-  // cycle in which a pass leaves a queue
+  // cycle in which a pass leaves a queue. A slot at the head waits until the
+  // victim writer is free, and the writer keeps the entry for the slot.
   wire w_leave = w_valid && w_member &&
       ((w_final_act != `HYL_ACT_PARK) || (w_final_reason != w_old_reason));
-  wire direct_take = (|e_direct_want[NUM_ENT-1:0]) && (pool_count_reg != 2'd0) && !pool_take &&
-      !w_leave;
+  wire slot_direct_want = |e_direct_want[NUM_ALL-1:NUM_ENT];
+  wire direct_take = ((|e_direct_want[NUM_ENT-1:0]) || (slot_direct_want && vw_idle)) &&
+      (pool_count_reg != 2'd0) && !pool_take && !w_leave;
 
   // Queue sizes. The writeback buffer and snoop queue counts follow every
   // join and leave. The count of set waiters is taken in decide for the
@@ -679,6 +693,21 @@ module hyl_tracker #(
   end
 
   assign wb_alloc_valid = wb_alloc_ready && (pool_count_reg != 2'd2);
+
+  // Entry for the victim writer, at a slot's claim or its direct take
+  reg [`HYL_CORE_W-1:0] reserve_slot;
+  always @(*) begin
+    reserve_slot = {`HYL_CORE_W{1'b0}};
+    for (i = 0; i < `HYL_NUM_CORES; i = i + 1) begin
+      if (e_direct_want[NUM_ENT+i]) begin
+        reserve_slot = reserve_slot | i[`HYL_CORE_W-1:0];
+      end
+    end
+  end
+
+  assign vw_reserve_valid = direct_take && slot_direct_want;
+  assign vw_reserve_slot  = reserve_slot;
+  assign vw_wb_index      = pool_index_reg[0];
 
   always @(posedge clk) begin
     if (rst) begin
@@ -756,7 +785,7 @@ module hyl_tracker #(
       .victim_index     (e_wb_index[v_id]),
       .victim_line      (v_line),
       .w_wb_drop        (w_wb_drop),
-      .w_wb_index       (e_wb_index[w_id]),
+      .w_wb_index       (w_id[`HYL_ID_W-1] ? vw_index : e_wb_index[w_id]),
       .wb_send_valid    (wb_send_valid),
       .wb_send_index    (wb_send_index),
       .wb_send_line     (wb_send_line),
@@ -864,6 +893,7 @@ module hyl_tracker #(
       // The entry's own blocking bit stands in for the indexed one
       wire comp_ack_mine = s_srsp_valid && srsp_comp_ack && mine_srsp && !e_ack_block[g] &&
           !free_aged && !io_aged_reg;
+      wire entry_wb_reserved;
       wire vread_here = !IS_WB && da_done_valid && (da_done_slot[`HYL_SLOT_W-1-:3] == 3'b101) &&
           e_wb_reserved[g] && (e_wb_index[g] == da_done_slot[`HYL_WB_W-1:0]) && e_victim_phase[g];
 
@@ -920,7 +950,7 @@ module hyl_tracker #(
           .rel_valid(rel_valid),
           .rel_set(rel_set),
           .mask_update(mask_update),
-          .wb_direct_take(!IS_WB && direct_take && e_direct_want[g]),
+          .wb_direct_take(direct_take && e_direct_want[g]),
           .snpq_avail(snpq_avail),
           .srsp_take(snp_resp_take && mine_srsp),
           .srsp_data(srsp_body[`HYL_SRSP_DATA]),
@@ -970,7 +1000,7 @@ module hyl_tracker #(
           .wb_send_req(e_send_req[g]),
           .wb_cancel_req(e_cancel_req[g]),
           .wb_index(e_wb_index[g]),
-          .wb_reserved(e_wb_reserved[g]),
+          .wb_reserved(entry_wb_reserved),
           .wb_direct_want(e_direct_want[g]),
           .ack_block(e_ack_block[g]),
           .snp_data(e_snp_data[g]),
@@ -1000,6 +1030,11 @@ module hyl_tracker #(
         assign ent_grant[g*2+:2] = e_grant[g];
         assign ent_wb_index[g*`HYL_WB_W+:`HYL_WB_W] = e_wb_index[g];
         assign ent_io[g] = e_op[g][2];
+        assign e_wb_reserved[g] = entry_wb_reserved;
+      end else begin : g_slot
+        // A slot holds its entry in the victim writer
+        assign e_wb_reserved[g] = vw_reserved && (vw_slot == CORE);
+        wire unused_slot_reserved = &{1'b0, entry_wb_reserved};
       end
     end
   endgenerate

@@ -737,7 +737,7 @@ module hyl_tracker_entry #(
       assign wb_index   = {`HYL_WB_W{1'b0}};
       assign generation = 1'b0;
       wire unused_fields = &{
-        1'b0, alloc_txid, alloc_cos, alloc_generation, w_grant, w_way, w_wb_index, wb_direct_take
+        1'b0, alloc_txid, alloc_cos, alloc_generation, w_grant, w_way, w_wb_index
       };
     end
   endgenerate

@@ -1,25 +1,27 @@
 `include "hyl_defs.vh"
 
 // Writes the dirty LLC victim of a non-inclusive WriteBack allocation to
-// memory, one victim at a time, because a writeback slot has no writeback
-// buffer entry of its own. The slot's next pass reads the victim into our
-// entry's buffer slot in place of its own write, and we send the line once the
-// read is done. The victim way stays locked until the send, so it is never
-// overwritten while memory holds older data.
+// memory, one victim at a time, through a writeback buffer entry that the
+// tracker hands us at the slot's claim, or earlier when the slot waited for one
+// (we then keep it for the slot until its next pass). The pass after the claim
+// reads the victim into the entry's buffer slot in place of its own write, and
+// we send the line once the read is done. The victim way stays locked until the
+// send, so it is never overwritten while memory holds older data.
 module hyl_victim_writer #(
     parameter SET_W = `HYL_SET_W
 ) (
     input wire clk,
     input wire rst,
 
-    // Claim from a slot's write stage, with a free writeback buffer entry
-    input  wire                   claim_valid,
-    input  wire [`HYL_CORE_W-1:0] claim_slot,
-    input  wire [      SET_W-1:0] claim_set,
-    input  wire [ `HYL_WAY_W-1:0] claim_way,
-    input  wire                   wb_ready,
-    input  wire [  `HYL_WB_W-1:0] wb_index,
-    output wire                   claim_take,
+    // Entry taken by a waiting slot, and the write stage of a slot's pass
+    input wire                   reserve_valid,
+    input wire [`HYL_CORE_W-1:0] reserve_slot,
+    input wire [  `HYL_WB_W-1:0] wb_index,
+    input wire                   claim_valid,
+    input wire [`HYL_CORE_W-1:0] claim_slot,
+    input wire [      SET_W-1:0] claim_set,
+    input wire [ `HYL_WAY_W-1:0] claim_way,
+    input wire                   drop_valid,
 
     // The slot's read pass at decide, with the victim's tag
     input wire                         read_valid,
@@ -30,6 +32,8 @@ module hyl_victim_writer #(
     input wire [`HYL_SLOT_W-1:0] done_slot,
     input wire                   send_free,
 
+    output wire                         idle,
+    output wire                         reserved,
     output wire                         claimed,
     output wire                         busy,
     output wire [      `HYL_CORE_W-1:0] slot,
@@ -40,13 +44,14 @@ module hyl_victim_writer #(
     output wire                         send_valid
 );
 
-  localparam [1:0] STATE_IDLE = 2'd0;
-  localparam [1:0] STATE_CLAIMED = 2'd1;
-  localparam [1:0] STATE_READING = 2'd2;
-  localparam [1:0] STATE_SENDING = 2'd3;
+  localparam [2:0] STATE_IDLE = 3'd0;
+  localparam [2:0] STATE_CLAIMED = 3'd1;
+  localparam [2:0] STATE_READING = 3'd2;
+  localparam [2:0] STATE_SENDING = 3'd3;
+  localparam [2:0] STATE_RESERVED = 3'd4;
 
-  reg [1:0] state_reg;
-  reg [1:0] state_next;
+  reg [2:0] state_reg;
+  reg [2:0] state_next;
   reg [`HYL_CORE_W-1:0] slot_reg;
   reg [SET_W-1:0] set_reg;
   reg [`HYL_WAY_W-1:0] way_reg;
@@ -56,15 +61,23 @@ module hyl_victim_writer #(
   wire [`HYL_SLOT_W-1:0] buffer_slot = `HYL_SLOT_WB_OUT +
       {{(`HYL_SLOT_W - `HYL_WB_W) {1'b0}}, index_reg};
 
-  assign claim_take = claim_valid && (state_reg == STATE_IDLE) && wb_ready;
   assign send_valid = (state_reg == STATE_SENDING) && send_free;
 
   always @(*) begin
     state_next = state_reg;
     case (state_reg)
       STATE_IDLE: begin
-        if (claim_take) begin
+        if (claim_valid) begin
           state_next = STATE_CLAIMED;
+        end else if (reserve_valid) begin
+          state_next = STATE_RESERVED;
+        end
+      end
+      STATE_RESERVED: begin
+        if (claim_valid) begin
+          state_next = STATE_CLAIMED;
+        end else if (drop_valid) begin
+          state_next = STATE_IDLE;
         end
       end
       STATE_CLAIMED: begin
@@ -77,10 +90,13 @@ module hyl_victim_writer #(
           state_next = STATE_SENDING;
         end
       end
-      default: begin
+      STATE_SENDING: begin
         if (send_valid) begin
           state_next = STATE_IDLE;
         end
+      end
+      default: begin
+        state_next = STATE_IDLE;
       end
     endcase
   end
@@ -94,10 +110,14 @@ module hyl_victim_writer #(
   end
 
   always @(posedge clk) begin
-    if (claim_take) begin
-      slot_reg  <= claim_slot;
-      set_reg   <= claim_set;
-      way_reg   <= claim_way;
+    if (claim_valid) begin
+      set_reg <= claim_set;
+      way_reg <= claim_way;
+    end
+    if (claim_valid || (reserve_valid && idle)) begin
+      slot_reg <= claim_valid ? claim_slot : reserve_slot;
+    end
+    if ((claim_valid || reserve_valid) && idle) begin
       index_reg <= wb_index;
     end
     if ((state_reg == STATE_CLAIMED) && read_valid) begin
@@ -105,12 +125,14 @@ module hyl_victim_writer #(
     end
   end
 
-  assign claimed = state_reg == STATE_CLAIMED;
-  assign busy    = state_reg != STATE_IDLE;
-  assign slot    = slot_reg;
-  assign set     = set_reg;
-  assign way     = way_reg;
-  assign index   = index_reg;
-  assign tag     = tag_reg;
+  assign idle     = state_reg == STATE_IDLE;
+  assign reserved = state_reg == STATE_RESERVED;
+  assign claimed  = state_reg == STATE_CLAIMED;
+  assign busy     = !idle && !reserved;
+  assign slot     = slot_reg;
+  assign set      = set_reg;
+  assign way      = way_reg;
+  assign index    = index_reg;
+  assign tag      = tag_reg;
 
 endmodule
