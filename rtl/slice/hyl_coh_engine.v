@@ -92,7 +92,6 @@ module hyl_coh_engine #(
     output wire                      a_sf_state_write,
     output wire [               1:0] a_sf_state,
     output wire [               1:0] a_way_sel,
-    output wire                      a_vw_claim,
     output wire [`HYL_NUM_CORES-1:0] a_commit_cv,
     output wire                      a_commit_excl,
     output wire                      a_commit_dirty,
@@ -493,7 +492,6 @@ module hyl_coh_engine #(
       assign a_sf_state_write = 1'b0;
       assign a_sf_state       = 2'd0;
       assign a_way_sel        = 2'd0;
-      assign a_vw_claim       = 1'b0;
       assign a_commit_cv      = {`HYL_NUM_CORES{1'b0}};
       assign a_commit_excl    = 1'b0;
       assign a_commit_dirty   = 1'b0;
@@ -618,7 +616,6 @@ module hyl_coh_engine #(
           .a_sf_state_write   (a_sf_state_write),
           .a_sf_state         (a_sf_state),
           .a_way_sel          (a_way_sel),
-          .a_vw_claim         (a_vw_claim),
           .a_commit_cv        (a_commit_cv),
           .a_commit_excl      (a_commit_excl),
           .a_commit_dirty     (a_commit_dirty)

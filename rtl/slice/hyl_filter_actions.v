@@ -87,7 +87,6 @@ module hyl_filter_actions (
     output reg                       a_sf_state_write,
     output reg  [               1:0] a_sf_state,
     output reg  [               1:0] a_way_sel,
-    output reg                       a_vw_claim,
     output wire [`HYL_NUM_CORES-1:0] a_commit_cv,
     output wire                      a_commit_excl,
     output wire                      a_commit_dirty
@@ -264,7 +263,6 @@ module hyl_filter_actions (
     a_sf_state_write    = 1'b0;
     a_sf_state          = `HYL_SF_OWN;
     a_way_sel           = `HYL_WAYSEL_PASS;
-    a_vw_claim          = 1'b0;
     decide              = 1'b0;
     park                = 1'b0;
     park_retry          = 1'b0;
@@ -540,12 +538,11 @@ module hyl_filter_actions (
           a_act      = `HYL_ACT_PARK;
           a_retry_ok = 1'b1;
         end else if (owner_writeback && !d_hit && d_vict_valid && d_vict_dirty) begin
-          // The victim goes to memory first, through the victim writer. The
-          // write stage parks the slot for a writeback buffer entry, or while
-          // the writer serves another slot.
-          a_vw_claim = 1'b1;
-          a_need_wb  = 1'b1;
-          a_way_sel  = `HYL_WAYSEL_VICTIM;
+          // The victim goes to memory first, through the victim writer, which
+          // a slot claims by asking for a writeback buffer entry. The write
+          // stage parks the slot while none is free or the writer is busy.
+          a_need_wb = 1'b1;
+          a_way_sel = `HYL_WAYSEL_VICTIM;
         end else begin
           a_act    = `HYL_ACT_GRANT;
           a_commit = 1'b1;

@@ -85,13 +85,13 @@ module hyl_filter_pipe #(
     input wire [               1:0] a_sf_way_sel,
     input wire                      a_sf_state_write,
     input wire [               1:0] a_sf_state,
-    input wire                      a_vw_claim,
     input wire [`HYL_NUM_CORES-1:0] a_cv,
     input wire                      a_excl,
     input wire [   `HYL_CORE_W-1:0] a_fwd,
 
     // Write stage, and the victim entry one cycle later
     input  wire                         w_side,
+    input  wire                         w_need_wb,
     input  wire [        `HYL_ID_W-1:0] w_id,
     input  wire [            SET_W-1:0] w_set,
     input  wire [`HYL_LINE_W-SET_W-4:0] w_tag,
@@ -182,7 +182,6 @@ module hyl_filter_pipe #(
   reg [`HYL_CORE_W-1:0] w_sf_fwd_reg;
   reg w_sf_state_write_reg;
   reg [1:0] w_sf_state_reg;
-  reg w_writer_claim_reg;
 
   // S1: the entry's filter state and the ways other entries hold
   wire [1:0] s1_state;
@@ -361,7 +360,6 @@ module hyl_filter_pipe #(
     w_sf_fwd_reg <= a_fwd;
     w_sf_state_write_reg <= a_sf_state_write;
     w_sf_state_reg <= a_sf_state;
-    w_writer_claim_reg <= a_vw_claim;
   end
 
   assign d_held_way = d_held_way_reg;
@@ -398,6 +396,9 @@ module hyl_filter_pipe #(
     end
   endgenerate
 
+  // A slot asks for a writeback buffer entry only to claim the writer
+  wire writer_claim = w_need_wb && w_id[`HYL_ID_W-1];
+
   hyl_victim_writer #(
       .SET_W(SET_W)
   ) u_victim_writer (
@@ -406,11 +407,11 @@ module hyl_filter_pipe #(
       .reserve_valid(vw_reserve_valid),
       .reserve_slot (vw_reserve_slot),
       .wb_index     (vw_wb_index),
-      .claim_valid  (w_side && w_writer_claim_reg),
+      .claim_valid  (w_side && writer_claim),
       .claim_slot   (w_id[`HYL_CORE_W-1:0]),
       .claim_set    (w_set),
       .claim_way    (w_llc_way),
-      .drop_valid   (w_side && !w_writer_claim_reg && (w_id == writer_id)),
+      .drop_valid   (w_side && !writer_claim && (w_id == writer_id)),
       .read_valid   (d_valid && d_writer_read_reg),
       .read_tag     (d_tag),
       .done_valid   (da_done_valid),

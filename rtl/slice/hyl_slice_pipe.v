@@ -211,7 +211,6 @@ module hyl_slice_pipe #(
   wire a_sf_state_write;
   wire [1:0] a_sf_state;
   wire [1:0] a_way_sel;
-  wire a_vw_claim;
   wire [`HYL_NUM_CORES-1:0] a_commit_cv;
   wire a_commit_excl;
   wire a_commit_dirty;
@@ -461,7 +460,6 @@ module hyl_slice_pipe #(
       .a_sf_state_write   (a_sf_state_write),
       .a_sf_state         (a_sf_state),
       .a_way_sel          (a_way_sel),
-      .a_vw_claim         (a_vw_claim),
       .a_commit_cv        (a_commit_cv),
       .a_commit_excl      (a_commit_excl),
       .a_commit_dirty     (a_commit_dirty),
@@ -560,7 +558,6 @@ module hyl_slice_pipe #(
       .a_sf_state_write   (a_sf_state_write),
       .a_sf_state         (a_sf_state),
       .a_way_sel          (a_way_sel),
-      .a_vw_claim         (a_vw_claim),
       .a_commit_cv        (a_commit_cv),
       .a_commit_excl      (a_commit_excl),
       .a_commit_dirty     (a_commit_dirty),
