@@ -46,6 +46,7 @@ module hyl_filter_actions (
     input wire       d_holds,
     input wire       d_vw_read,
     input wire       d_vw_mine,
+    input wire       d_vw_free,
 
     output reg  [    `HYL_ACT_W-1:0] a_act,
     output reg  [   `HYL_WAIT_W-1:0] a_reason,
@@ -535,6 +536,10 @@ module hyl_filter_actions (
           // Older waiters of the set choose their ways first
           a_act = `HYL_ACT_PARK;
         end else if (owner_writeback && !d_hit && !d_victim_found) begin
+          a_act      = `HYL_ACT_PARK;
+          a_retry_ok = 1'b1;
+        end else if (owner_writeback && !d_hit && d_vict_valid && d_vict_dirty && !d_vw_free) begin
+          // The victim writer serves another slot. Its send wakes the set.
           a_act      = `HYL_ACT_PARK;
           a_retry_ok = 1'b1;
         end else if (owner_writeback && !d_hit && d_vict_valid && d_vict_dirty) begin

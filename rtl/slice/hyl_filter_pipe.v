@@ -74,6 +74,7 @@ module hyl_filter_pipe #(
     output wire                         d_holds,
     output wire                         d_vw_read,
     output wire                         d_vw_mine,
+    output wire                         d_vw_free,
     output wire [       `HYL_WAY_W-1:0] d_held_way,
     output wire [        `HYL_WB_W-1:0] writer_index,
 
@@ -380,6 +381,7 @@ module hyl_filter_pipe #(
   assign d_holds = d_holds_reg;
   assign d_vw_read = d_writer_read_reg;
   assign d_vw_mine = writer_busy && (d_id == writer_id) && !d_writer_read_reg;
+  assign d_vw_free = vw_idle || (vw_reserved && (d_id == writer_id));
 
   // Reads of the victim writer's line take the data slot of its slot's pass
   genvar slot;
@@ -398,6 +400,7 @@ module hyl_filter_pipe #(
 
   // A slot asks for a writeback buffer entry only to claim the writer
   wire writer_claim = w_need_wb && w_id[`HYL_ID_W-1];
+  wire writer_drop = vw_reserved && w_side && !writer_claim && (w_id == writer_id);
 
   hyl_victim_writer #(
       .SET_W(SET_W)
@@ -411,7 +414,7 @@ module hyl_filter_pipe #(
       .claim_slot   (w_id[`HYL_CORE_W-1:0]),
       .claim_set    (w_set),
       .claim_way    (w_llc_way),
-      .drop_valid   (w_side && !writer_claim && (w_id == writer_id)),
+      .drop_valid   (writer_drop),
       .read_valid   (d_valid && d_writer_read_reg),
       .read_tag     (d_tag),
       .done_valid   (da_done_valid),
@@ -437,10 +440,12 @@ module hyl_filter_pipe #(
   // holds no LLC way, and the victim writer's way. Entries parked on a set
   // are woken as by a mask write, because no release event covers them. The
   // wake is not limited to cycles with a set waiter, because a pass in flight
-  // that parks a few cycles later has to see it as an event to retry.
+  // that parks a few cycles later has to see it as an event to retry. A slot
+  // that gives the writer back wakes them too, since slots that found the
+  // writer taken wait on their sets.
   wire retire_filter_only = retire_valid && !retire_entry[`HYL_ID_W-1] && retire_owned &&
       !ent_holds[retire_entry[`HYL_ENTRY_W-1:0]];
-  assign wake = retire_filter_only || vw_send_valid;
+  assign wake = retire_filter_only || vw_send_valid || writer_drop;
 
   // The registered copy of the re-read entry serves the filter's own unit
   // test, only the writeback slots' grants matter here, and the wake goes

@@ -203,6 +203,7 @@ module hyl_slice_pipe #(
   wire d_holds;
   wire d_vw_read;
   wire d_vw_mine;
+  wire d_vw_free;
   wire a_sf_write;
   wire a_sf_clear;
   wire a_sf_touch;
@@ -452,6 +453,7 @@ module hyl_slice_pipe #(
       .d_holds            (d_holds),
       .d_vw_read          (d_vw_read),
       .d_vw_mine          (d_vw_mine),
+      .d_vw_free          (d_vw_free),
       .a_sf_write         (a_sf_write),
       .a_sf_clear         (a_sf_clear),
       .a_sf_touch         (a_sf_touch),
@@ -520,6 +522,7 @@ module hyl_slice_pipe #(
       .d_holds            (d_holds),
       .d_vw_read          (d_vw_read),
       .d_vw_mine          (d_vw_mine),
+      .d_vw_free          (d_vw_free),
       .a_act              (a_act),
       .a_reason           (a_reason),
       .a_retry_ok         (a_retry_ok),

@@ -235,6 +235,7 @@ module hyl_tag_pipe #(
     output wire       d_holds,
     output wire       d_vw_read,
     output wire       d_vw_mine,
+    output wire       d_vw_free,
 
     input wire                      a_sf_write,
     input wire                      a_sf_clear,
@@ -733,6 +734,7 @@ module hyl_tag_pipe #(
           .d_holds          (d_holds),
           .d_vw_read        (d_vw_read),
           .d_vw_mine        (d_vw_mine),
+          .d_vw_free        (d_vw_free),
           .d_held_way       (d_held_way),
           .writer_index     (writer_index),
           .a_sf_write       (a_sf_write),
@@ -810,6 +812,7 @@ module hyl_tag_pipe #(
       assign d_holds                = 1'b0;
       assign d_vw_read              = 1'b0;
       assign d_vw_mine              = 1'b0;
+      assign d_vw_free              = 1'b1;
       assign vw_idle                = 1'b1;
       assign vw_reserved            = 1'b0;
       assign vw_slot                = {`HYL_CORE_W{1'b0}};
