@@ -496,9 +496,12 @@ slice is compared: the tag pipeline, the coherence engine and its action
 tables, the snoop filter's pipeline, replacement and the maintenance walker.
 
 The change that gave both action tables one decode unit
-(``hyl_coh_decode``) and moved their encodings into the include was proved
-equal to the revision before it in both builds (8,521 equivalence cells
-inclusive and 10,419 non-inclusive, about four minutes each).
+(``hyl_coh_decode``) and moved their encodings into the include, together
+with the tidying of the tag front's, the tag pipeline's and the slice's
+wiring that followed it, was proved equal to the revision before them in
+both builds (8,521 equivalence cells inclusive and 10,419 non-inclusive).
+The two waiting-order fixes that came after change the logic on purpose
+and are checked by the tests.
 
 What is not proved
 ------------------
