@@ -429,10 +429,14 @@ listed in the models document.
        wait for a writeback buffer entry, and the victim writer's buffer
        entry.
      - ordering, bound reasoning
-     - None yet. Listed in the known issues.
-     - ``t_order_wb_entries`` fails in the non-inclusive build (a
-       WriteBack's victim written before an older miss's). The other two
-       cases have no failing test yet.
+     - A non-inclusive WriteBack that fills now parks behind the older
+       waiters of its set. An entry that holds a writeback buffer entry
+       outside a victim phase passes as its set's head, so a waiter that
+       left for a buffer entry keeps its age in the set. The victim
+       writer's buffer entry is still taken ahead of parked waiters and is
+       listed in the known issues.
+     - ``t_order_noninc_wb_fill`` and ``t_order_set_wb_leave`` pass.
+       ``t_order_wb_entries`` still fails in the non-inclusive build.
    * - 43
      - The tracker, the tag pipeline stages, the pass arbiter, the
        read-data match and crossbar and the walker's registered grant had
@@ -461,3 +465,21 @@ listed in the models document.
        credits of a line taken in this cycle. An agent with eight credits
        that returns each in the cycle after its beat meets it.
      - ``make -C formal hyl_fabric_match@progress``, ``tb_fabric``
+   * - 45
+     - A reading of the RTL before release found rows that both action
+       tables repeated (the requester and presence decode, the choice of the
+       request's own snoops and of a maintenance transaction's snoops, and
+       the granted state and presence mode), encodings copied into several
+       files, nets listed as unread in the tag pipeline that its stages do
+       read, and sizes written as numbers where a define exists.
+     - maintainability
+     - Both tables take the shared rows from one unit (``hyl_coh_decode``),
+       the presence modes, replacement updates, filter states and way
+       selections are defines of the include, and the nets, sizes and
+       comments were corrected. Left as they are and listed in the known
+       issues: copies of the tag width and slice number in the tag and
+       filter pipeline files, four copies of a lowest-bit pick and some
+       alias wires in the tracker, and a write stage that writes the tags
+       and the data array even for a pass that it holds back.
+     - ``make -C formal equiv-rev`` (both builds' slices equal to the
+       revision before), ``make lint``, ``make test``

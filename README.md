@@ -334,6 +334,16 @@ reason.
   later still parks behind younger waiters of its set, and an entry that
   holds a writeback buffer entry but finds its way taken joins its set's
   queue again at the tail.
+- Left from the reading of the RTL before release: the write stage writes
+  the tags and the data array even for a pass that it holds back for a
+  writeback buffer entry or a snoop queue place. In the non-inclusive build
+  the demand fill with own snoops and the dirty SnpShared home pass can be
+  held so, and they write the same tag and data again when they come back.
+  We believe this is harmless but have not proved it. The tag width, the
+  slice number and the scan field positions are computed in four to six
+  files each, the tracker writes one lowest-bit pick four times and keeps
+  some alias wires, and the read-data match's credit count assumes two
+  credits a line.
 - One mutant row was removed because its line is gone (the drawn response
   id of the tracker's response sender).
 - Faults tried while drawing rows that no test catches and that were left
