@@ -31,25 +31,6 @@ module hyl_rr_arb_chk #(
     end
   endgenerate
 
-  // A requester that stays up is passed over by at most N - 1 taken grants
-  generate
-    for (genvar i = 0; i < N; i++) begin : g_wait
-      int unsigned passed_over;
-
-      always_ff @(posedge clk) begin
-        if (rst || !req[i] || grant[i]) begin
-          passed_over <= 0;
-        end else if (advance && (|grant)) begin
-          passed_over <= passed_over + 1;
-        end
-      end
-
-      a_bounded_wait :
-      assert property (@(posedge clk) disable iff (rst) passed_over < N)
-      else $error("hyl_rr_arb: requester %0d passed over %0d times", i, passed_over);
-    end
-  endgenerate
-
 endmodule
 
 bind hyl_rr_arb hyl_rr_arb_chk #(

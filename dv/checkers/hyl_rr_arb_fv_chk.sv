@@ -12,26 +12,40 @@ module hyl_rr_arb_fv_chk #(
 
   wire taken = advance && (|grant);
 
-  generate
-    for (genvar i = 0; i < N; i++) begin : g_wait
-      int unsigned passed;
+  // The counts change only when a grant is taken. In other cycles a
+  // requester that drops out only clears its bit in waiting, which marks the
+  // counts that are live, so the loop runs on taken cycles alone.
+  int unsigned passed  [N];
+  bit          [N-1:0] waiting;
+  bit          [N-1:0] over;
 
-      always_ff @(posedge clk) begin
-        if (rst || !req[i] || (grant[i] && advance)) begin
-          passed <= 0;
-        end else if (taken) begin
-          passed <= passed + 1;
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      waiting <= '0;
+      over    <= '0;
+    end else if (taken) begin
+      for (int i = 0; i < N; i++) begin
+        if (req[i] && !grant[i]) begin
+          automatic int unsigned count = (waiting[i] ? passed[i] : 0) + 1;
+          passed[i] <= count;
+          over[i]   <= count > N - 1;
+        end else begin
+          over[i] <= 1'b0;
         end
       end
-
-      a_taken_within_n :
-      assert property (@(posedge clk) disable iff (rst) passed <= N - 1)
-      else
-        $error(
-            "hyl_rr_arb: requester %0d passed over by %0d taken grants (%m)", i, $sampled(passed)
-        );
+      waiting <= req & ~grant;
+    end else begin
+      waiting <= waiting & req;
+      over    <= over & req;
     end
-  endgenerate
+  end
+
+  a_taken_within_n :
+  assert property (@(posedge clk) disable iff (rst) over == '0)
+  else
+    $error(
+        "hyl_rr_arb: requesters %b passed over by at least %0d taken grants (%m)", $sampled(over), N
+    );
 
 endmodule
 
