@@ -130,11 +130,20 @@ module hyl_fabric_fv_chk #(
 
       flit_t sent[NA][NS][$];
 
+      // Head and fill of each queue, kept in registers and refreshed only for
+      // the queues that moved
+      logic [NS-1:0] head_valid[NA];
+      flit_t head_flit[NA][NS];
+      logic [NA-1:0] too_many[NS];
+
       always_ff @(posedge clk) begin
+        automatic int pushed_to[NA];
         if (rst) begin
           for (int a = 0; a < NA; a++) begin
             for (int s = 0; s < NS; s++) sent[a][s].delete();
+            head_valid[a] <= '0;
           end
+          for (int s = 0; s < NS; s++) too_many[s] <= '0;
         end else begin
           for (int s = 0; s < NS; s++) begin
             if (out_take[s]) begin
@@ -145,7 +154,24 @@ module hyl_fabric_fv_chk #(
           for (int a = 0; a < NA; a++) begin
             if (up_valid[a]) begin
               automatic flit_t flit = flit_t'(up_flit[a*W+:W]);
-              sent[a][slice_of(c, flit)].push_back(flit);
+              pushed_to[a] = slice_of(c, flit);
+              sent[a][pushed_to[a]].push_back(flit);
+            end
+          end
+
+          for (int s = 0; s < NS; s++) begin
+            automatic int source = int'(out_flit[s*(AW+W)+W+:AW]);
+            if (out_take[s] && source < NA) begin
+              head_valid[source][s] <= sent[source][s].size() > 0;
+              head_flit[source][s] <= (sent[source][s].size() > 0) ? sent[source][s][0] : '0;
+              too_many[s][source] <= sent[source][s].size() > depth_of(c) + 1;
+            end
+          end
+          for (int a = 0; a < NA; a++) begin
+            if (up_valid[a]) begin
+              head_valid[a][pushed_to[a]] <= 1'b1;
+              head_flit[a][pushed_to[a]] <= sent[a][pushed_to[a]][0];
+              too_many[pushed_to[a]][a] <= sent[a][pushed_to[a]].size() > depth_of(c) + 1;
             end
           end
         end
@@ -154,24 +180,17 @@ module hyl_fabric_fv_chk #(
       for (genvar s = 0; s < NS; s++) begin : g_slice
         wire [AW-1:0] source = out_flit[s*(AW+W)+W+:AW];
         wire [W-1:0] flit = out_flit[s*(AW+W)+:W];
-        logic expected_valid;
-        logic [W-1:0] expected_flit;
-        logic [NA-1:0] too_many;
-
-        always_comb begin
-          expected_valid = (source < NA) && (sent[source][s].size() > 0);
-          expected_flit  = expected_valid ? sent[source][s][0][W-1:0] : '0;
-          for (int a = 0; a < NA; a++) too_many[a] = sent[a][s].size() > depth_of(c) + 1;
-        end
 
         // The agent's queue and the slice input register
         a_in_flight_bound :
-        assert property (@(posedge clk) disable iff (rst) too_many == '0)
-        else $error("fabric: class %0d, agents %b over their depth at slice %0d", c, too_many, s);
+        assert property (@(posedge clk) disable iff (rst) too_many[s] == '0)
+        else
+          $error("fabric: class %0d, agents %b over their depth at slice %0d", c, too_many[s], s);
 
         a_delivered_in_order :
         assert property (@(posedge clk) disable iff (rst)
-            out_take[s] |-> expected_valid && flit == expected_flit)
+            out_take[s] |-> source < NA && head_valid[source][s] &&
+            flit == head_flit[source][s][W-1:0])
         else
           $error(
               "fabric: class %0d flit from agent %0d at slice %0d is not the next one sent",
@@ -185,6 +204,10 @@ module hyl_fabric_fv_chk #(
 
   // ---------------------------------------------------------------------------
   // Read data: two credits per match, and each beat exactly as its slice sent it
+
+  longint unsigned cycle;
+
+  always_ff @(posedge clk) cycle <= cycle + 1;
 
   logic [`HYL_DDAT_W-1:0] ddat_before[NS];
   logic [NS-1:0] go_history[DDAT_LATENCY+2];
@@ -237,21 +260,43 @@ module hyl_fabric_fv_chk #(
       // the match in the next cycle, after the line its go takes now
       wire short = credits - 2 * int'(|matched) + int'(m_ddat_credit[d]) < 2;
 
-      for (genvar s = 0; s < NS; s++) begin : g_wait
-        int waited;
+      // Each wait is kept as the cycle it started in, and the bound is checked
+      // on the oldest wait, so the work is done only when a wait starts or ends
+      bit [NS-1:0] waiting;
+      longint unsigned since[NS];
+      longint unsigned oldest;
 
-        always_ff @(posedge clk) begin
-          if (rst || !s_ddat_req[s*NA+d] || matched[s] || short) begin
-            waited <= 0;
-          end else begin
-            waited <= waited + 1;
-          end
+      always_ff @(posedge clk) begin
+        automatic bit [NS-1:0] counting = '0;
+        if (!short) begin
+          for (int s = 0; s < NS; s++) counting[s] = s_ddat_req[s*NA+d] && !matched[s];
         end
-
-        a_matched_in_time :
-        assert property (@(posedge clk) disable iff (rst) waited <= WAIT_BOUND)
-        else $error("fabric: slice %0d waited %0d cycles for agent %0d", s, $sampled(waited), d);
+        if (rst) begin
+          waiting <= '0;
+        end else if (counting != waiting) begin
+          automatic longint unsigned first = cycle;
+          for (int s = 0; s < NS; s++) begin
+            if (counting[s]) begin
+              automatic longint unsigned start = waiting[s] ? since[s] : cycle;
+              since[s] <= start;
+              if (cycle - start > cycle - first) first = start;
+            end
+          end
+          waiting <= counting;
+          oldest  <= first;
+        end
       end
+
+      a_matched_in_time :
+      assert property (@(posedge clk) disable iff (rst)
+          waiting != '0 |-> cycle - oldest <= WAIT_BOUND)
+      else
+        $error(
+            "fabric: slices %b waited up to %0d cycles for agent %0d",
+            $sampled(waiting),
+            $sampled(cycle - oldest),
+            d
+        );
 
       a_beat_intact :
       assert property (@(posedge clk) disable iff (rst) m_ddat_valid[d] |-> $onehot(
