@@ -64,6 +64,10 @@ module hyl_mem_handler_chk (
   wire                          rdata_take = s_mem_rdata_valid && s_mem_rdata_ready;
   wire                          wr_take = m_mem_wr_valid && m_mem_wr_ready;
 
+  logic                         rd_line_written;
+  logic                         wr_line_pending;
+  logic                         all_free;
+
   // A read is checked when it is first offered to the port. The handler
   // decides on the offer one cycle ahead, so a send in the offer's own cycle
   // comes after the read and is not a hazard.
@@ -75,28 +79,19 @@ module hyl_mem_handler_chk (
     else rd_offer_held <= m_mem_rd_valid && !m_mem_rd_ready;
   end
 
-  // Searches of the shadow, made only in the cycles whose check needs them
-  function automatic bit line_written(wb_state_t state[WBN], logic [`HYL_LINE_W-1:0] lines[WBN],
-                                      logic [PEND-1:0] pending,
-                                      logic [`HYL_LINE_W-1:0] pending_lines[PEND],
-                                      logic [`HYL_LINE_W-1:0] line, bit with_buffer);
-    if (with_buffer) begin
-      for (int i = 0; i < WBN; i++) begin
-        if (state[i] == SENT && lines[i] == line) return 1'b1;
-      end
+  always_comb begin
+    rd_line_written = 1'b0;
+    wr_line_pending = 1'b0;
+    all_free = 1'b1;
+    for (int i = 0; i < WBN; i++) begin
+      if (wb_state[i] == SENT && wb_line[i] == m_mem_rd_line) rd_line_written = 1'b1;
+      if (wb_state[i] != FREE) all_free = 1'b0;
     end
     for (int p = 0; p < PEND; p++) begin
-      if (pending[p] && pending_lines[p] == line) return 1'b1;
+      if (pend_valid[p] && pend_line[p] == m_mem_rd_line) rd_line_written = 1'b1;
+      if (pend_valid[p] && pend_line[p] == m_mem_wr_line) wr_line_pending = 1'b1;
     end
-    return 1'b0;
-  endfunction
-
-  function automatic bit all_free(wb_state_t state[WBN]);
-    for (int i = 0; i < WBN; i++) begin
-      if (state[i] != FREE) return 1'b0;
-    end
-    return 1'b1;
-  endfunction
+  end
 
   int head;
 
@@ -153,17 +148,14 @@ module hyl_mem_handler_chk (
 
   // Read-after-write and write-after-write ordering
   a_no_read_of_written_line :
-  assert property (@(posedge clk) disable iff (rst)
-      rd_offer_start |->
-      !line_written(wb_state, wb_line, pend_valid, pend_line, m_mem_rd_line, 1'b1))
+  assert property (@(posedge clk) disable iff (rst) rd_offer_start |-> !rd_line_written)
   else
     $error(
         "hyl_mem_handler: read of line %h offered while a write to it is pending", m_mem_rd_line
     );
 
   a_no_second_write :
-  assert property (@(posedge clk) disable iff (rst)
-      wr_take |-> !line_written(wb_state, wb_line, pend_valid, pend_line, m_mem_wr_line, 1'b0))
+  assert property (@(posedge clk) disable iff (rst) wr_take |-> !wr_line_pending)
   else
     $error("hyl_mem_handler: second write of line %h before the first's response", m_mem_wr_line);
 
@@ -224,8 +216,7 @@ module hyl_mem_handler_chk (
   else $error("hyl_mem_handler: read done for entry %0d without its data", rd_done_entry);
 
   a_idle :
-  assert property (@(posedge clk) disable iff (rst)
-      wb_idle == (all_free(wb_state) && pend_valid == '0))
+  assert property (@(posedge clk) disable iff (rst) wb_idle == (all_free && pend_valid == '0))
   else $error("hyl_mem_handler: wb_idle disagrees with the writeback state");
 
 endmodule

@@ -125,24 +125,20 @@ module hyl_mem_handler_fv_chk (
         )
     );
 
-  // The buffer and the pending list are searched only when a read issues
-  function automatic bit line_written(logic [WBN-1:0] buffered,
-                                      logic [`HYL_LINE_W-1:0] buffered_lines[WBN],
-                                      logic [PEND-1:0] writing,
-                                      logic [`HYL_LINE_W-1:0] writing_lines[PEND],
-                                      logic [`HYL_LINE_W-1:0] line);
+  logic read_line_written;
+
+  always_comb begin
+    read_line_written = 1'b0;
     for (int i = 0; i < WBN; i++) begin
-      if (buffered[i] && buffered_lines[i] == line) return 1'b1;
+      if (sent[i] && sent_line[i] == m_mem_rd_line) read_line_written = 1'b1;
     end
     for (int p = 0; p < PEND; p++) begin
-      if (writing[p] && writing_lines[p] == line) return 1'b1;
+      if (pending[p] && pending_line[p] == m_mem_rd_line) read_line_written = 1'b1;
     end
-    return 1'b0;
-  endfunction
+  end
 
   a_read_issued_after_write :
-  assert property (@(posedge clk) disable iff (rst)
-      rd_issue |-> !line_written(sent, sent_line, pending, pending_line, m_mem_rd_line))
+  assert property (@(posedge clk) disable iff (rst) rd_issue |-> !read_line_written)
   else
     $error(
         "hyl_mem_handler: read of line %h issued while a write to it is buffered or pending",

@@ -19,38 +19,24 @@ module hyl_tag_arb_chk #(
 
   // The registered blocked bit must equal a compare of the requester's set
   // with the sets now in S2, decide and write. The S1 set is compared in
-  // the arbitration cycle itself. The compare runs once a clock, and only
-  // for requesters that want a pass.
-  function automatic logic [NUM_REQ-1:0] blocked_wrong(
-      logic [NUM_REQ-1:0] want, logic [SET_W*NUM_REQ-1:0] sets, logic [3:0] valid,
-      logic [4*SET_W-1:0] in_flight, logic [NUM_REQ-1:0] blocked);
-    logic [NUM_REQ-1:0] wrong = '0;
+  // the arbitration cycle itself.
+  logic [NUM_REQ-1:0] same_set;
+  always_comb begin
     for (int r = 0; r < NUM_REQ; r++) begin
-      if (want[r] !== 1'b0) begin
-        logic same = 1'b0;
-        for (int f = 1; f < 4; f++) begin
-          if (valid[f] && (in_flight[f*SET_W+:SET_W] == sets[r*SET_W+:SET_W])) same = 1'b1;
+      same_set[r] = 1'b0;
+      for (int f = 1; f < 4; f++) begin
+        if (flight_valid[f] && (flight_set[f*SET_W+:SET_W] == req_set[r*SET_W+:SET_W])) begin
+          same_set[r] = 1'b1;
         end
-        wrong[r] = (blocked[r] ^ same) & want[r];
       end
     end
-    return wrong;
-  endfunction
+  end
+
+  wire [NUM_REQ-1:0] blocked_wrong = (blocked_reg ^ same_set) & req_want;
 
   a_blocked_matches :
-  assert property (@(posedge clk) disable iff (rst)
-      blocked_wrong(req_want, req_set, flight_valid, flight_set, blocked_reg) == '0)
-  else
-    $error(
-        "hyl_tag_arb: blocked bits wrong for requesters %h",
-        blocked_wrong(
-            $sampled(req_want),
-            $sampled(req_set),
-            $sampled(flight_valid),
-            $sampled(flight_set),
-            $sampled(blocked_reg)
-        )
-    );
+  assert property (@(posedge clk) disable iff (rst) blocked_wrong == '0)
+  else $error("hyl_tag_arb: blocked bits wrong for requesters %h", $sampled(blocked_wrong));
 
   a_grant_onehot :
   assert property (@(posedge clk) disable iff (rst) $onehot0({grant, scan_grant}))

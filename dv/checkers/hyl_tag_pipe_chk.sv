@@ -113,19 +113,18 @@ module hyl_tag_pipe_chk #(
   else $error("hyl_tag_pipe: data writes in consecutive cycles");
 
   // A locked way is never chosen as a victim for a fill. In the non-inclusive
-  // build a pass may replace the way its own entry holds. The entries are
-  // searched only in the cycle of a fill miss.
-  function automatic bit victim_locked(logic [31:0] holds, logic [`HYL_WAY_W*32-1:0] ways,
-                                       logic [`HYL_LINE_W*40-1:0] lines, logic [SET_W-1:0] set,
-                                       logic [`HYL_WAY_W-1:0] way, logic [`HYL_ID_W-1:0] id);
+  // build a pass may replace the way its own entry holds.
+  logic victim_locked;
+  always_comb begin
+    victim_locked = 1'b0;
     for (int e = 0; e < 32; e++) begin
-      if (holds[e] && (lines[e*`HYL_LINE_W+:SET_W] == set) &&
-          (ways[e*`HYL_WAY_W+:`HYL_WAY_W] == way) && ((INCLUSIVE != 0) || (e != int'(id)))) begin
-        return 1'b1;
+      if (ent_holds[e] && (req_line[e*`HYL_LINE_W+:SET_W] == d_set) &&
+          (ent_way[e*`HYL_WAY_W+:`HYL_WAY_W] == repl_victim_way) &&
+          ((INCLUSIVE != 0) || (e != int'(d_id)))) begin
+        victim_locked = 1'b1;
       end
     end
-    return 1'b0;
-  endfunction
+  end
 
   // Every miss that picks a victim way, including a full-line I/O write,
   // which reads no memory, and not an I/O read, which allocates nothing
@@ -137,8 +136,7 @@ module hyl_tag_pipe_chk #(
   else $error("hyl_tag_pipe: victim way %0d is not a candidate", repl_victim_way);
 
   a_victim_unlocked :
-  assert property (@(posedge clk) disable iff (rst)
-      fill_miss |-> !victim_locked(ent_holds, ent_way, req_line, d_set, repl_victim_way, d_id))
+  assert property (@(posedge clk) disable iff (rst) fill_miss |-> !victim_locked)
   else $error("hyl_tag_pipe: victim way %0d is held by an entry", repl_victim_way);
 
   // Non-inclusive build: dirty data of a filter victim under back-invalidation

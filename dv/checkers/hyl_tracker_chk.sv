@@ -77,69 +77,53 @@ module hyl_tracker_chk #(
     input logic [                 NUM_IDS-1:0] e_queue_head
 );
 
-  typedef logic [`HYL_LINE_W-1:0] line_t;
+  // Line lists
+  logic two_active;
+  logic two_tails;
+  logic bad_pred;
+  logic shared_pred;
 
-  // Line lists. The checks run once a clock on the sampled lists, and two
-  // entries are compared only when their lines fall in the same bucket. The
-  // bucket folds tag bits in, because the lines of a busy set share the low
-  // bits.
-  function automatic bit line_shared(logic [NUM_ALL-1:0] member, line_t line[NUM_IDS]);
-    int first[64];
-    int next [NUM_ALL];
-    foreach (first[b]) first[b] = -1;
+  always_comb begin
+    two_active  = 1'b0;
+    two_tails   = 1'b0;
+    bad_pred    = 1'b0;
+    shared_pred = 1'b0;
     for (int i = 0; i < NUM_ALL; i++) begin
-      if (member[i]) begin
-        automatic int bucket = int'(line[i][5:0] ^ line[i][11:6] ^ line[i][17:12]);
-        for (int j = first[bucket]; j >= 0; j = next[j]) begin
-          if (line[j] == line[i]) return 1'b1;
+      if (e_joined[i] && !e_line_head[i]) begin
+        if ((int'(e_pred[i]) >= NUM_ALL) || (int'(e_pred[i]) == i) || !e_joined[e_pred[i]] ||
+            (e_line[e_pred[i]] != e_line[i])) begin
+          bad_pred = 1'b1;
         end
-        next[i] = first[bucket];
-        first[bucket] = i;
       end
-    end
-    return 1'b0;
-  endfunction
-
-  function automatic bit pred_bad(logic [NUM_IDS-1:0] joined, logic [NUM_ALL-1:0] line_head,
-                                  logic [5:0] pred[NUM_ALL], line_t line[NUM_IDS]);
-    for (int i = 0; i < NUM_ALL; i++) begin
-      if (joined[i] && !line_head[i]) begin
-        if ((int'(pred[i]) >= NUM_ALL) || (int'(pred[i]) == i) || !joined[pred[i]] ||
-            (line[pred[i]] != line[i])) begin
-          return 1'b1;
+      for (int j = i + 1; j < NUM_ALL; j++) begin
+        if (e_line_head[i] && e_line_head[j] && (e_line[i] == e_line[j])) begin
+          two_active = 1'b1;
+        end
+        if (e_tail[i] && e_tail[j] && (e_line[i] == e_line[j])) begin
+          two_tails = 1'b1;
+        end
+        if (e_joined[i] && !e_line_head[i] && e_joined[j] && !e_line_head[j] &&
+            (e_pred[i] == e_pred[j])) begin
+          shared_pred = 1'b1;
         end
       end
     end
-    return 1'b0;
-  endfunction
-
-  function automatic bit pred_shared(logic [NUM_IDS-1:0] joined, logic [NUM_ALL-1:0] line_head,
-                                     logic [5:0] pred[NUM_ALL]);
-    bit [63:0] seen = '0;
-    for (int i = 0; i < NUM_ALL; i++) begin
-      if (joined[i] && !line_head[i] && !$isunknown(pred[i])) begin
-        if (seen[pred[i]]) return 1'b1;
-        seen[pred[i]] = 1'b1;
-      end
-    end
-    return 1'b0;
-  endfunction
+  end
 
   a_one_active_per_line :
-  assert property (@(posedge clk) disable iff (rst) !line_shared(e_line_head, e_line))
+  assert property (@(posedge clk) disable iff (rst) !two_active)
   else $error("hyl_tracker: two active transactions on one line");
 
   a_one_tail_per_line :
-  assert property (@(posedge clk) disable iff (rst) !line_shared(e_tail, e_line))
+  assert property (@(posedge clk) disable iff (rst) !two_tails)
   else $error("hyl_tracker: a line list has two tails");
 
   a_pred_consistent :
-  assert property (@(posedge clk) disable iff (rst)
-      !pred_bad(e_joined, e_line_head, e_pred, e_line))
+  assert property (@(posedge clk) disable iff (rst) !bad_pred)
   else $error("hyl_tracker: a waiting entry's predecessor is not on its line");
 
   a_one_successor :
-  assert property (@(posedge clk) disable iff (rst) !pred_shared(e_joined, e_line_head, e_pred))
+  assert property (@(posedge clk) disable iff (rst) !shared_pred)
   else $error("hyl_tracker: two entries wait for the same predecessor");
 
   // Allocation and retirement
@@ -177,45 +161,39 @@ module hyl_tracker_chk #(
   else $error("hyl_tracker: a pass gave back one writeback buffer entry and took another");
 
   // Queue sizes kept in counters
-  function automatic logic [`HYL_POS_W-1:0] waiters(
-      logic [NUM_IDS-1:0] member, logic [`HYL_WAIT_W-1:0] reason[NUM_IDS],
-      logic [`HYL_WAIT_W-1:0] kind, bit by_set, line_t line[NUM_IDS], logic [SET_W-1:0] set);
-    logic [`HYL_POS_W-1:0] count = '0;
+  logic [`HYL_POS_W-1:0] wb_members;
+  logic [`HYL_POS_W-1:0] snpq_members;
+  logic [`HYL_POS_W-1:0] w_set_members;
+
+  always_comb begin
+    wb_members    = '0;
+    snpq_members  = '0;
+    w_set_members = '0;
     for (int i = 0; i < NUM_ALL; i++) begin
-      if (member[i] && (reason[i] == kind) && (!by_set || (line[i][SET_W-1:0] == set))) count++;
+      if (e_member[i] && (e_reason[i] == `HYL_WAIT_WB)) wb_members++;
+      if (e_member[i] && (e_reason[i] == `HYL_WAIT_SNPQ)) snpq_members++;
+      if (e_member[i] && (e_reason[i] == `HYL_WAIT_SET) && (e_line[i][SET_W-1:0] == w_set)) begin
+        w_set_members++;
+      end
     end
-    return count;
-  endfunction
+  end
 
   a_wb_count :
-  assert property (@(posedge clk) disable iff (rst)
-      wb_count_reg == waiters(e_member, e_reason, `HYL_WAIT_WB, 1'b0, e_line, w_set))
-  else
-    $error(
-        "hyl_tracker: writeback queue count %0d, %0d waiters",
-        $sampled(wb_count_reg),
-        waiters(e_member, e_reason, `HYL_WAIT_WB, 1'b0, e_line, w_set)
-    );
+  assert property (@(posedge clk) disable iff (rst) wb_count_reg == wb_members)
+  else $error("hyl_tracker: writeback queue count %0d, %0d waiters", wb_count_reg, wb_members);
 
   a_snpq_count :
-  assert property (@(posedge clk) disable iff (rst)
-      snpq_count_reg == waiters(e_member, e_reason, `HYL_WAIT_SNPQ, 1'b0, e_line, w_set))
-  else
-    $error(
-        "hyl_tracker: snoop queue count %0d, %0d waiters",
-        $sampled(snpq_count_reg),
-        waiters(e_member, e_reason, `HYL_WAIT_SNPQ, 1'b0, e_line, w_set)
-    );
+  assert property (@(posedge clk) disable iff (rst) snpq_count_reg == snpq_members)
+  else $error("hyl_tracker: snoop queue count %0d, %0d waiters", snpq_count_reg, snpq_members);
 
   a_set_count :
   assert property (@(posedge clk) disable iff (rst)
-      w_parked && (w_final_reason == `HYL_WAIT_SET) |->
-      set_count_reg == waiters(e_member, e_reason, `HYL_WAIT_SET, 1'b1, e_line, w_set))
+      w_parked && (w_final_reason == `HYL_WAIT_SET) |-> set_count_reg == w_set_members)
   else
     $error(
         "hyl_tracker: set queue count %0d taken in decide, %0d waiters",
-        $sampled(set_count_reg),
-        waiters(e_member, e_reason, `HYL_WAIT_SET, 1'b1, e_line, w_set)
+        set_count_reg,
+        w_set_members
     );
 
   // Only the head of the writeback queue takes a buffer entry directly
