@@ -354,12 +354,18 @@ reason.
   t_uniform_hits. Whether either is equivalent is not known. Two faults of
   the read-data match were shown by argument, by the match's proofs run on
   the faulty copy and by a random run to change nothing at its ports.
-- The bound checkers take about 40% of the simulator's time and about 1 GB
-  of its memory in a top-level run (seen in t_stream_dirty and
-  t_maint_flush_saturated with and without them), spread over all of them.
-  The arbiter checker's bounded-wait assertion is implied by the
-  round-robin proof checker's, which is bound to the same arbiters, so
-  about 800 counters and assertions are checked twice.
+- The bound checkers take 40 to 50% of the simulator's user time and up to
+  about 0.6 GB of its memory in a top-level run (t_stream_dirty inclusive,
+  22 s without them and 37 s with them; t_maint_flush_saturated
+  non-inclusive, 103 s and 204 s). Added one group at a time to
+  t_stream_dirty, the fabric's and the slice's checkers cost about 7 s
+  each, the FIFO and ingress checkers 5 s, the arbiters' 4 s and the rest
+  2 s. The arbiter checker's bounded-wait assertion, which the round-robin
+  proof checker's implies, was removed and the fabric proof checker's
+  reference queues now move only when a queue moves, with no measurable
+  gain. Where the rest of the time goes was not found. For arbiters whose
+  pointer moves a cycle after the grant, such as the read-data match's, the
+  round-robin wait bound never counts and so checks nothing.
 - The tracker's unit test prints its pass line even when a bound checker's
   assertion fired. The test still fails through the simulator's exit
   status, which is what `make test` reads.
