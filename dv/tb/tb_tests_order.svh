@@ -1155,3 +1155,274 @@
     queue_watch_on = 1'b0;
     print_stats();
   endtask
+
+  // A waiter of a set that leaves for a snoop queue place. Core 7 holds the
+  // victims of set S (the LLC line in way 0, or every filter entry of the
+  // set), A holds way 1 behind its CompAck and W1 parks on S. Core 0 takes
+  // one snoop and sits on it, so four more jobs fill the snoop queue. W1 is
+  // then woken by a mask write into way 0 or by A's retirement into way 1,
+  // and its victim's SnpInv finds no place. Y parks on S behind it. While
+  // W1 waits for its place, A retires and the mask is written again, with
+  // open_way adding the empty way 2 for both of them.
+  task automatic order_snoop_set_round(bit retire_wake, bit open_way);
+    longint held[5];
+    longint grants[CORES];
+    longint lines[$];
+    longint seen[$];
+    string  labels[$];
+    string  what;
+    longint a;
+    longint w1;
+    longint y;
+    longint start;
+    longint woken_at;
+    longint opened_at;
+    longint released_at;
+    bit [15:0] way_mask;
+    int     senders[5];
+    int     slice;
+    int     set;
+    int     other;
+    int     snooped;
+    int     first;
+    int     first_read;
+
+    slice    = $urandom_range(7);
+    set      = $urandom_range((1 << `HYL_SET_W) - 1);
+    senders  = '{1, 2, 5, 6, 1};
+    way_mask = retire_wake ? 16'h0002 : 16'h0001;
+    what     = $sformatf("slice %0d set %0d, W1 woken by %s%s", slice, set,
+                         retire_wake ? "A's retirement" : "a mask write",
+                         open_way ? ", way 2 opened while it waits" : "");
+    $display("%s", what);
+
+    // Victims of S held by core 7, snooped lines held by core 0
+    order_mask(0, 16'h0001);
+    for (int c = 0; c < CORES; c++) l2_cfg[c].cos = 0;
+    for (int k = 0; k < (INCLUSIVE ? 1 : `HYL_FILTER_WAYS); k++)
+      push(7, make_op(OP_LOAD, fresh_line(slice, set)));
+    for (int j = 0; j < 5; j++) begin
+      other   = (set + 1 + $urandom_range((1 << `HYL_SET_W) - 2)) % (1 << `HYL_SET_W);
+      held[j] = fresh_line(slice, other);
+      push(0, make_op(OP_LOAD, held[j]));
+    end
+    a  = fresh_line(slice, set);
+    w1 = fresh_line(slice, set);
+    y  = fresh_line(slice, set);
+    wait_idle(10000);
+
+    // A holds way 1, the only way of class 0 for now
+    order_mask(0, 16'h0002);
+    order_grants(grants);
+    l2_cfg[3].hold_compacks = 1'b1;
+    push(3, make_op(OP_LOAD, a, AFTER_DROP));
+    wait_grants(3, grants[3] + 1, "A", 2000);
+    first      = commit_log.size();
+    first_read = order_reads.size();
+
+    order_parks_baseline();
+    push(4, make_op(OP_LOAD, w1, AFTER_DROP));
+    order_park_step("W1 on its set", 1);
+
+    // Snoop queue full
+    l2_cfg[0].hold_snoops = 1'b1;
+    for (int j = 0; j < 5; j++) push(senders[j], make_op(OP_LOAD, held[j], AFTER_DROP));
+    start   = cycle;
+    snooped = 0;
+    while (snooped == 0 && cycle - start < 1000) begin
+      @(posedge clk);
+      foreach (held[j]) if (order_snoop_at.exists(held[j])) snooped++;
+    end
+    wait_cycles(60);
+    snooped = 0;
+    foreach (held[j]) if (order_snoop_at.exists(held[j])) snooped++;
+    if (snooped != 1)
+      tb_error($sformatf("%s: %0d snoops reached core 0, which takes one", what, snooped));
+    order_parks_baseline();
+
+    // W1 woken into a way whose victim needs a snoop
+    woken_at = cycle;
+    if (retire_wake) l2_cfg[3].hold_compacks = 1'b0;
+    else order_mask(0, way_mask);
+    order_park_step("W1 on a snoop queue place", 1);
+    push(6, make_op(OP_LOAD, y, AFTER_DROP));
+    order_park_step("Y on its set", 1);
+    if (order_position(order_reads, w1, first_read) >= 0)
+      $display("%s: W1 read memory at cycle %0d, before its snoop had a place", what,
+               order_read_at(w1, first_read));
+
+    // A retirement in S and a mask write each wake the oldest waiter of S,
+    // which is W1 and not Y
+    if (!retire_wake) l2_cfg[3].hold_compacks = 1'b0;
+    wait_cycles(100);
+    opened_at = cycle;
+    order_mask(0, open_way ? (way_mask | 16'h0004) : way_mask);
+    wait_cycles(300);
+    if (order_position(order_reads, y, first_read) >= 0 &&
+        order_position(order_reads, w1, first_read) < 0)
+      tb_error($sformatf("%s: Y took a way (memory read at cycle %0d) after the mask write at %0d, %s",
+                         what, order_read_at(y, first_read), opened_at,
+                         "while the older W1 of its set still waited for a snoop queue place"));
+
+    released_at = cycle;
+    l2_cfg[0].hold_snoops = 1'b0;
+    wait_idle(20000);
+
+    $display("%s: woken at %0d, mask written again at %0d, core 0 answers from %0d", what,
+             woken_at, opened_at, released_at);
+    $display("%s: arrivals W1 %0d Y %0d, memory reads W1 %0d Y %0d, commits W1 %0d Y %0d", what,
+             order_taken_at(w1, first), order_taken_at(y, first), order_read_at(w1, first_read),
+             order_read_at(y, first_read), order_commit_at(w1, first), order_commit_at(y, first));
+    labels = '{"W1", "Y"};
+    lines  = '{w1, y};
+    order_among(order_reads, first_read, lines, seen);
+    order_expect({what, ": memory reads"}, lines, seen, lines, labels);
+    if (!open_way) begin
+      order_committed(lines, first, seen);
+      order_expect({what, ": commits"}, lines, seen, lines, labels);
+    end
+    order_mask(0, 16'hFFFF);
+  endtask
+
+  task automatic t_order_snpq_set_leave();
+    set_memory(ORDER_MEMORY_LATENCY, ORDER_MEMORY_LATENCY, ORDER_MEMORY_LATENCY, 100, 0, 0);
+    l2_cfg[0].snp_depth = 1;
+    for (int c = 0; c < CORES; c++) l2_cfg[c].ddat_depth = 16;
+    start_test();
+    queue_watch_begin();
+    order_snoop_set_round(1'b0, 1'b0);
+    order_snoop_set_round(1'b0, 1'b1);
+    order_snoop_set_round(1'b1, 1'b0);
+    order_snoop_set_round(1'b1, 1'b1);
+    queue_watch_on = 1'b0;
+    print_stats();
+  endtask
+
+  // A waiter of a set that comes back from the writeback buffer queue to
+  // find its way gone. Way 0 of S holds the dirty line D and every entry is
+  // reserved, so W1, woken from S by a mask write into way 0, parks for an
+  // entry and Y parks on S behind it. Before an entry comes free, way 0 is
+  // taken from W1 either by a mask write that leaves class 0 only way 1,
+  // which A holds, or by H's hit on D, which locks way 0. W1 must then take
+  // the way that comes free next ahead of Y.
+  task automatic order_rejoin_round(bit hit);
+    longint blocked[$];
+    longint grants[CORES];
+    longint lines[$];
+    longint seen[$];
+    string  labels[$];
+    string  what;
+    longint d;
+    longint a;
+    longint w1;
+    longint y;
+    longint start;
+    longint woken_at;
+    longint released_at;
+    longint freed_at;
+    int     holder;
+    int     at;
+    int     slice;
+    int     set;
+    int     first;
+    int     first_read;
+    int     first_write;
+
+    slice  = $urandom_range(7);
+    set    = $urandom_range((1 << `HYL_SET_W) - 1);
+    holder = hit ? 2 : 3;
+    what   = $sformatf("slice %0d set %0d, way 0 taken from W1 by %s", slice, set,
+                       hit ? "a hit" : "a mask write");
+    $display("%s", what);
+
+    order_mask(0, 16'h0001);
+    d  = fresh_line(slice, set);
+    a  = fresh_line(slice, set);
+    w1 = fresh_line(slice, set);
+    y  = fresh_line(slice, set);
+    order_dirty(1, 0, d);
+
+    order_block_entries(slice, blocked);
+    foreach (blocked[c])
+      if (int'(blocked[c][`HYL_SET_W-1:0]) == set)
+        tb_error($sformatf("%s: core %0d's blocking line %0h is in set %0d", what, c, blocked[c],
+                           set));
+
+    // A holds way 1, the only way of class 0 for now
+    order_mask(0, 16'h0002);
+    order_grants(grants);
+    l2_cfg[3].hold_compacks = 1'b1;
+    push(3, make_op(OP_LOAD, a, AFTER_DROP));
+    wait_grants(3, grants[3] + 1, "A", 2000);
+    first       = commit_log.size();
+    first_read  = order_reads.size();
+    first_write = order_writes.size();
+
+    order_parks_baseline();
+    push(4, make_op(OP_LOAD, w1, AFTER_DROP));
+    order_park_step("W1 on its set", 1);
+
+    // W1 woken into way 0, whose dirty line needs an entry
+    woken_at = cycle;
+    order_mask(0, 16'h0001);
+    order_park_step("W1 on an entry", 1);
+    push(6, make_op(OP_LOAD, y, AFTER_DROP));
+    order_park_step("Y on its set", 1);
+
+    // Way 0 taken from W1
+    if (hit) begin
+      l2_cfg[2].hold_compacks = 1'b1;
+      order_grants(grants);
+      push(2, make_op(OP_LOAD, d, AFTER_DROP));
+      start = cycle;
+      while (l2_stat[2].grants <= grants[2] && cycle - start < 1000) @(posedge clk);
+      $display("%s: H's read of D sent at %0d, granted %s", what, start,
+               (l2_stat[2].grants > grants[2]) ? $sformatf("at %0d", cycle) : "not yet");
+    end else begin
+      order_mask(0, 16'h0002);
+      wait_cycles(100);
+    end
+
+    // Entries come free while the way W1 may take is still held
+    released_at = cycle;
+    for (int c = 0; c < CORES; c++) l2_cfg[c].hold_snoops = 1'b0;
+    wait_cycles(400);
+    if (order_position(order_reads, y, first_read) >= 0)
+      tb_error($sformatf("%s: Y read memory at cycle %0d, while W1 waited and %s still held the way",
+                         what, order_read_at(y, first_read), hit ? "H" : "A"));
+    if (order_position(order_reads, w1, first_read) >= 0)
+      $display("%s: W1 read memory at cycle %0d, while %s still held the way", what,
+               order_read_at(w1, first_read), hit ? "H" : "A");
+
+    freed_at = cycle;
+    l2_cfg[holder].hold_compacks = 1'b0;
+    wait_cycles(200);
+    l2_cfg[3].hold_compacks = 1'b0;
+    wait_idle(20000);
+    for (int c = 0; c < CORES; c++) l2_cfg[c].cos = 0;
+
+    at = order_position(order_writes, d, first_write);
+    $display("%s: W1 woken at %0d, entries free from %0d, way freed at %0d, D written at %0d", what,
+             woken_at, released_at, freed_at, (at < 0) ? -1 : order_write_cycles[at]);
+    $display("%s: arrivals W1 %0d Y %0d, memory reads W1 %0d Y %0d, commits W1 %0d Y %0d", what,
+             order_taken_at(w1, first), order_taken_at(y, first), order_read_at(w1, first_read),
+             order_read_at(y, first_read), order_commit_at(w1, first), order_commit_at(y, first));
+    labels = '{"W1", "Y"};
+    lines  = '{w1, y};
+    order_among(order_reads, first_read, lines, seen);
+    order_expect({what, ": memory reads"}, lines, seen, lines, labels);
+    order_committed(lines, first, seen);
+    order_expect({what, ": commits"}, lines, seen, lines, labels);
+    order_mask(0, 16'hFFFF);
+  endtask
+
+  task automatic t_order_set_rejoin();
+    set_memory(ORDER_MEMORY_LATENCY, ORDER_MEMORY_LATENCY, ORDER_MEMORY_LATENCY, 100, 0, 0);
+    for (int c = 0; c < CORES; c++) l2_cfg[c].ddat_depth = 16;
+    start_test();
+    queue_watch_begin();
+    order_rejoin_round(1'b0);
+    order_rejoin_round(1'b1);
+    queue_watch_on = 1'b0;
+    print_stats();
+  endtask
