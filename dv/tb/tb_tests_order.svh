@@ -1162,8 +1162,8 @@
   // one snoop and sits on it, so four more jobs fill the snoop queue. W1 is
   // then woken by a mask write into way 0 or by A's retirement into way 1,
   // and its victim's SnpInv finds no place. Y parks on S behind it. While
-  // W1 waits for its place, A retires and the mask is written again, with
-  // open_way adding the empty way 2 for both of them.
+  // W1 waits for its place, A retires if it has not yet, and the mask is
+  // written again, with open_way adding the empty way 2 for both of them.
   task automatic order_snoop_set_round(bit retire_wake, bit open_way);
     longint held[5];
     longint grants[CORES];
