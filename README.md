@@ -329,11 +329,13 @@ reason.
     (about three flops). It has not been made.
 
   The other t_order_* tests pass in both builds. No test shows a retirement
-  past the bound. Two more cases were found by reading the tracker and have
-  no test: a set's head that parks for a snoop queue place and is woken
-  later still parks behind younger waiters of its set, and an entry that
-  holds a writeback buffer entry but finds its way taken joins its set's
-  queue again at the tail.
+  past the bound. Reading the tracker suggested two more cases: a set's
+  head that parks for a snoop queue place and is woken later might park
+  behind younger waiters of its set, and an entry that holds a writeback
+  buffer entry but finds its way taken might join its set's queue again at
+  the tail. t_order_snpq_set_leave and t_order_set_rejoin were written for
+  them and pass in both builds. Whether they reach the suspected paths was
+  not checked.
 - Left from the reading of the RTL before release: the write stage writes
   the tags and the data array even for a pass that it holds back for a
   writeback buffer entry or a snoop queue place. In the non-inclusive build
