@@ -30,7 +30,7 @@ into the build folder). This leaves every RTL and cover point in place and
 takes the testbench's counters out of ``tb_top``. Verilator writes the C++
 and exits before ``make`` compiles it, because a build that Verilator runs
 itself keeps the front end's 2 GB of ``tb_top`` resident to the end. That
-split is how the ``tb_top`` builds of the run on this RTL were compiled
+split is how the ``tb_top`` builds of the last run were compiled
 (see Results).
 
 The unit benches are built and run first, one job each. The two ``tb_top``
@@ -87,16 +87,17 @@ include, so it is counted and excluded there.
 Results
 -------
 
-``make coverage`` was run on this RTL in parts, because its two ``tb_top``
-builds take most of an hour each on a shared machine. The unit benches were
-built and run by the script itself (13.6 minutes on two jobs). Each
-``tb_top`` build was made with the script's Verilator command plus
+``make coverage`` was last run on the RTL before the action tables' shared
+decode unit and the two waiting-order fixes, in parts, because its two
+``tb_top`` builds take most of an hour each on a shared machine. The unit
+benches were built and run by the script itself (13.6 minutes on two jobs).
+Each ``tb_top`` build was made with the script's Verilator command plus
 ``--inline-mult 1``, which did not change how much Verilator inlines (every
-module still lands in the testbench's class, 412 MB of C++ for the
-inclusive build), and then compiled by ``make`` with the script's ``-O0``
-rule for that class. The front ends took 13 and 36 minutes and the C++ 32
-and 37 minutes, on a machine shared with synthesis and the test runs. The
-script then ran the inclusive tests (3 jobs, about 25 minutes) and the
+module still lands in the testbench's class, 412 MB of C++ for the inclusive
+build), and then compiled by ``make`` with the script's ``-O0`` rule for
+that class. The front ends took 13 and 36 minutes and the C++ 32 and 37
+minutes, on a machine shared with synthesis and the test runs. The script
+then ran the inclusive tests (3 jobs, about 25 minutes) and the
 non-inclusive tests (5 jobs, 28.6 minutes) on those builds with
 ``--no-build``, and merged all the data with ``--report-only``. Each part
 reports the options it was given as a failure, and the merged report has no
@@ -221,7 +222,7 @@ entries no longer park on the memory read limit: reads wait in the tracker's
 read queue. ``c_wake_race_mask_write`` now counts real retries, and
 ``c_mask_write_while_parked`` is replaced by ``c_mask_write_all_locked``.
 
-The counts below are from the run on this RTL, summed over the eight
+The counts below are from that run, summed over the eight
 slices and the runs of each build.
 
 ===========================  ===========================================================  ======  ======

@@ -379,17 +379,18 @@ listed in the models document.
        memory handler's free writeback entries through the bind. The
        register block's unit test drives its bus race-free, so it runs in
        Verilator, and ``t_cover_noninc`` reaches the snoop-queue park.
-     - ``make coverage`` (on the current RTL, run in parts: every file at
-       90% or more of its lines and branches, 46 of 46 cover points,
-       three pieces of ``hyl_filter_actions`` unreached, README known
-       issues)
+     - ``make coverage`` (on the RTL before the changes of rows 42 and
+       45, run in parts: every file at 90% or more of its lines and
+       branches, 46 of 46 cover points, three pieces of
+       ``hyl_filter_actions`` unreached, README known issues)
    * - 39
      - The random regression had not been run on the final RTL.
      - check that cannot run
      - ``make regress`` runs three random tests on 50 seeds of 100,000
        cycles in both builds.
      - ``make regress`` (all 300 runs pass on the release RTL, and the 96
-       runs made on the current RTL, seeds 1001 to 1016, pass)
+       runs made on the RTL before the changes of rows 42 and 45, seeds
+       1001 to 1016, pass)
    * - 40
      - The full design missed 2.5 ns by 311 and 266 ps after fan-out repair.
        The tracker put a 40-way line compare, an encoder and a second

@@ -95,7 +95,8 @@ from ``signoff.txt``.
 Results
 -------
 
-Measured by ``make pnr-all`` on the current RTL, both builds one after the
+Measured by ``make pnr-all`` on the RTL before the action tables' shared
+decode unit and the two waiting-order fixes, both builds one after the
 other, on a machine shared with the coverage run, the gate-level test and
 the test suite (load average 30 to 65 on eight cores):
 
@@ -165,8 +166,9 @@ a define that only this target gives. Product synthesis never sees it. The
 testbench's wait for the end of initialization follows its ``SET_W``
 parameter, which the target sets to the netlist's 32 sets.
 
-``make gate-test`` on the current RTL gave these results, on a machine
-shared with the layout and the test suite:
+``make gate-test`` on the RTL before the action tables' shared decode unit
+and the two waiting-order fixes gave these results, on a machine shared with
+the layout and the test suite:
 
 ================================  =====================  ======================
 Figure                            Inclusive              Non-inclusive

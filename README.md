@@ -178,18 +178,18 @@ runs each step.
 | I/O writes, stream of full-line bursts, bytes per cycle | none set | 13.07 (40.8% of the port), both builds | `make test` (t_io_bandwidth) |
 | Whole-cache flush under saturating core and I/O traffic, cycles | the specification's walk bound (17.1 M inclusive, 31.2 M non-inclusive in the test) | 63,563 inclusive, 111,443 non-inclusive | `make test` (t_maint_flush_saturated) |
 | One-line range flush, cycles | none set | 73, both builds | `make test` (t_maint_range_addr) |
-| Random regression, three tests, 50 seeds of 100,000 cycles in each build | every run passes | 96 of the 300 runs were made, seeds 1001 to 1016 of every test and build, and all 96 passed (stopped for time, see known issues) | `make regress` |
-| Proofs | every task decides and passes | 37 of 37 pass, in three runs (see known issues) | `make formal` |
+| Random regression, three tests, 50 seeds of 100,000 cycles in each build | every run passes | not run on this RTL; on the earlier RTL 96 of the 300 runs were made, seeds 1001 to 1016, and all passed (see known issues) | `make regress` |
+| Proofs | every task decides and passes | 37 of 37 pass | `make formal` |
 | Protocol, credit and pipeline models | every run passes | 10 of 10 runs pass | `make model` |
-| Line and branch coverage of each RTL file | 90% | every file with points at 90% or more, 99.6% of lines and 99.8% of branches in all; lowest hyl_filter_actions with 97.6% and 97.5% (run in parts, see known issues) | `make coverage` (doc/coverage.rst) |
-| Cover points of the test plan | every point hit | 46 of 46 | `make coverage` (doc/coverage.rst) |
+| Line and branch coverage of each RTL file | 90% | not run on this RTL; on the earlier RTL every file with points at 90% or more, 99.6% of lines and 99.8% of branches in all, lowest hyl_filter_actions with 97.6% and 97.5% (run in parts, see known issues) | `make coverage` (doc/coverage.rst) |
+| Cover points of the test plan | every point hit | not run on this RTL; 46 of 46 on the earlier RTL | `make coverage` (doc/coverage.rst) |
 | Metadata per LLC line, inclusive | 56 bits | 45 bits | by construction (doc/design.rst) |
 | Metadata per filter entry, non-inclusive | 44 bits | 42 bits | by construction (doc/design.rst) |
 | Flops per slice | under 8,000 | 7,548 inclusive, 7,892 non-inclusive | `make synth` |
 | Full design at 2.5 ns, slow corner, before buffering | no negative slack | worst slack -1,005.9 ps inclusive, -995.3 ps non-inclusive (missed) | `make synth` |
 | Full design at 2.5 ns, slow corner, after fan-out repair | no negative slack | worst slack -427.1 ps inclusive, -322.4 ps non-inclusive (missed) | `make synth` |
-| One slice at `SET_W = 5`, 2.5 ns, WC and BC corners | no negative slack | inclusive: setup +88.6 ps WC, hold +2.9 ps BC worst; non-inclusive: setup +79.0 ps WC, hold +15.0 ps BC worst; both routed with no DRC violation, proved equal to the RTL and leaving reset with every control output known | `make pnr-all` (doc/layout.rst) |
-| Top-level tests on a synthesized netlist of the top at `SET_W = 5` | pass | t_smoke, t_hit_latency (15 cycles) and one t_random_shared seed pass in both builds | `make gate-test` (doc/layout.rst) |
+| One slice at `SET_W = 5`, 2.5 ns, WC and BC corners | no negative slack | not run on this RTL; on the earlier RTL, inclusive: setup +88.6 ps WC, hold +2.9 ps BC worst; non-inclusive: setup +79.0 ps WC, hold +15.0 ps BC worst; both routed with no DRC violation, proved equal to the RTL and leaving reset with every control output known | `make pnr-all` (doc/layout.rst) |
+| Top-level tests on a synthesized netlist of the top at `SET_W = 5` | pass | not run on this RTL; on the earlier RTL t_smoke, t_hit_latency (15 cycles) and one t_random_shared seed pass in both builds | `make gate-test` (doc/layout.rst) |
 
 ## Known issues
 
@@ -246,35 +246,40 @@ reason.
   them.
 - `make formal` as a whole is not in CI. `make formal-quick` in CI runs the
   28 tasks that decide in seconds, three mutant proofs among them. On this
-  RTL the 37 tasks passed in three runs: a full run, made while the three
-  scripts of M021, M035 and M038 were missing from the tree, passed 29 of
-  its 34 tasks and hit the 600 s limit on five at a load average near 60
-  (hyl_fabric req, ursp and udat, the match's safety and the I/O read
-  order); those five passed in 139 to 404 s when run again at a load near
-  30, and the three mutant proofs passed in a third run once their scripts
-  were back.
-- `make coverage` was run on this RTL in parts rather than as one command,
-  because each of its two top-level Verilator builds takes most of an hour.
-  The two builds were made with the script's own Verilator command, with
-  one added option that changed nothing in its output's layout, and its
-  compile rule, the script ran the unit tests and then the tests of each
-  build on them, and its report merged the data (doc/coverage.rst,
-  Results). The builds hold the testbench from before
-  t_order_set_wb_leave and t_order_noninc_wb_fill were added, so the one
-  passing run of those two (t_order_set_wb_leave/noninc) is not in the
-  figures, and the three known failures were not run. The other 203 runs
-  passed in Verilator. Three pieces of
-  hyl_filter_actions (non-inclusive build) were never reached: a
+  RTL all 37 tasks passed in one run at a load average near 13, the longest
+  in 262 s (the I/O read order). At a load near 60 five of them have hit
+  the 600 s limit before.
+- `make pnr`, `make gate-test`, `make coverage` and `make regress` were not
+  run on this RTL. Their rows give the figures of the RTL before the shared
+  decode unit of the action tables and the two waiting-order fixes. The
+  decode unit and the tidying that came with it are proved to change no
+  logic of either build's slice (`make -C formal equiv-rev`), but the two
+  fixes change the tracker and the non-inclusive action table on purpose,
+  so these four targets must run again before their figures can stand for
+  this RTL. The new tests of this RTL (t_corner_*, t_crossed_evictions,
+  t_io_ecc_uncorr, t_maint_ecc_uncorr, t_maint_events,
+  t_order_snpq_set_leave and t_order_set_rejoin) are in no coverage or
+  regression figure.
+- `make coverage` was run on the earlier RTL in parts rather than as one
+  command, because each of its two top-level Verilator builds takes most of
+  an hour. The two builds were made with the script's own Verilator
+  command, with one added option that changed nothing in its output's
+  layout, and its compile rule, the script ran the unit tests and then the
+  tests of each build on them, and its report merged the data
+  (doc/coverage.rst, Results). Those builds held the testbench from before
+  the last two rounds of tests, and 203 runs passed in Verilator. Three
+  pieces of hyl_filter_actions (non-inclusive build) were never reached: a
   maintenance pass that is not its line's head, an Upgrade that the filter
   answers with Comp on the owned-entry path, and a park of an entry that
-  holds an LLC way. No test has been written for them yet.
-- `make regress` made 96 of its 300 runs on this RTL, seeds 1001 to 1016 of
-  every test and build, and all 96 passed. It was run in parts (seeds 1001
-  to 1009 first, then `REGRESS_FIRST_SEED=1010 REGRESS_SEEDS=41`), each
-  stopped for time, because the coverage builds, synthesis and the test
-  command needed the machine. At about two minutes of one core for each
-  run, the remaining 204 runs need some seven hours of one core. On the
-  release RTL all 300 runs passed.
+  holds an LLC way. t_corner_maint_wait, t_corner_upgrade_wait and
+  t_corner_filter_wait were written from the specification for these
+  meetings and pass, but a probe in a copy of the RTL showed that none of
+  the three pieces is reached by them or by t_cover_noninc.
+- `make regress` made 96 of its 300 runs on the earlier RTL, seeds 1001 to
+  1016 of every test and build, and all 96 passed. It was run in parts,
+  each stopped for time. At about two minutes of one core for each run,
+  the 300 runs need some ten hours of one core. On the first release RTL
+  all 300 runs passed.
 - Models: the message model runs the I/O bridge and maintenance only with
   two cores, each in a run of its own, and checks one clean or flush
   transaction on the line rather than the walk. The credit model has two
