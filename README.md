@@ -169,7 +169,7 @@ runs each step.
 | Uniform random read hits, eight cores, share of port bandwidth | 80% | 92.2%, both builds | `make test` (t_uniform_hits) |
 | Uniform hits while a whole-cache clean runs | 80% | 91.8% inclusive, 92.3% non-inclusive | `make test` (t_maint_uniform_hits) |
 | Streaming misses, clean victims, share of both memory ports | 85% | 95.7%, both builds | `make test` (t_stream_clean) |
-| Streaming misses, dirty victims | 85% | 91.2% inclusive, 86.1% non-inclusive | `make test` (t_stream_dirty) |
+| Streaming misses, dirty victims | 85% | 91.2% inclusive, 87.7% non-inclusive | `make test` (t_stream_dirty) |
 | Uniform hits with every clean eviction noisy | 80% | 84.1%, both builds | `make test` (t_compack_class) |
 | One slice sending hits to all eight cores, lines per cycle | none set (the test fails below 0.45) | 0.499, both builds | `make test` (t_ddat_fanout) |
 | Hits at about half of the ports' bandwidth, first-beat latency | none set | mean 17.0 cycles, worst 43 inclusive and 38 non-inclusive | `make test` (t_ddat_latency) |
@@ -193,9 +193,9 @@ runs each step.
 
 ## Known issues
 
-Each test named below in code font is run by `make test` and expected to
-fail, so it does not fail the run. Every other gap is listed with its
-reason.
+A test named below in code font would be run by `make test` and expected
+to fail, so that it does not fail the run. No test is so listed at
+present. Every other gap is listed with its reason.
 
 - In the non-inclusive build the memory read of a miss still waits for its
   filter victim's SnpInv answers in one case: the victim is outside the LLC,
@@ -321,20 +321,12 @@ reason.
   about a thousand cycles behind younger lines of lower entries
   (t_ddat_hotspot). The specification leaves that order free and bounds the
   wait only by the retirement bound.
-- Waiters are not always served in age order, against the specification's
-  statement that no waiter is overtaken. One test fails on it:
-  - `t_order_wb_entries/noninc`: a non-inclusive WriteBack whose fill needs
-    a writeback buffer entry for a dirty victim is not counted as parked and
-    writes its victim before an older miss that had parked for an entry
-    (seed 206, victim written at cycle 2,110 against the older miss's at
-    2,130). The WriteBack hands its dirty victim to the victim writer, which
-    takes a buffer entry straight from the memory handler, and a writeback
-    slot cannot wait in the buffer-entry queue. A fix would let the slots
-    wait there and hand the victim writer the entry that the queue gives
-    (about three flops). It has not been made.
-
-  The other t_order_* tests pass in both builds. No test shows a retirement
-  past the bound. Reading the tracker suggested two more cases: a set's
+- Every t_order_* test passes in both builds, and no test shows a
+  retirement past the bound. Non-inclusive WriteBacks whose dirty victims
+  wait for the victim writer while it serves another WriteBack park on
+  their sets and are all woken when it hands its write to the memory port,
+  so among themselves they are not served strictly by age. No test has seen
+  one of them starve. Reading the tracker suggested two more cases: a set's
   head that parks for a snoop queue place and is woken later might park
   behind younger waiters of its set, and an entry that holds a writeback
   buffer entry but finds its way taken might join its set's queue again at
