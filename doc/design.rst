@@ -122,7 +122,9 @@ Reason     Cause                                           Wake event
 =========  ==============================================  =========================
 
 A non-inclusive WriteBack that misses the LLC and needs a way waits in the
-``SET`` queue like a miss, behind the older waiters of its set.
+``SET`` queue like a miss, behind the older waiters of its set, and in the
+``WB`` queue when its victim is dirty and no writeback buffer entry is
+free.
 
 Each waiter keeps a position that only counts down as waiters ahead of it
 leave, so each queue (per set for ``SET``) is served in the order its
@@ -526,7 +528,14 @@ the LLC had lost it.
 A WriteBack that allocates an LLC way with a dirty victim hands the victim
 to ``hyl_victim_writer``, which reads it into its own buffer slot and sends
 it to memory, one victim at a time, with the victim way locked until the
-send.
+send. The writeback slot claims the writer by asking for a writeback
+buffer entry at the write stage, so it takes its entry from the tracker's
+pool in age order with every other waiter. While no entry is free it parks
+in the ``WB`` queue, and as the queue's head it takes a freed entry while
+parked and reserves the writer with it (the writer's ``RESERVED`` state
+keeps the entry number). A slot whose pass finds the writer serving
+another slot parks on its set and is woken by the writer's send or by a
+reservation given back.
 
 Data array and data buffer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -429,7 +429,9 @@ Further rules of the table:
   When there is none it parks on its set (see `Waiting for resources`_)
   until a way of that mask is free, and its WbAck waits with it. Like a
   miss, it also parks while older waiters of its set are waiting, and takes
-  its way in age order with them.
+  its way in age order with them. When the way it takes holds a dirty line,
+  it first needs a writeback buffer entry for that line and waits for one
+  in age order with the other waiters, and its WbAck waits with it.
 - Read data with ``err`` set carries grant "none". The requester stays I and
   is not added to the presence. The entry still waits for CompAck.
 
