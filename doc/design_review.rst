@@ -433,11 +433,12 @@ listed in the models document.
      - A non-inclusive WriteBack that fills now parks behind the older
        waiters of its set. An entry that holds a writeback buffer entry
        outside a victim phase passes as its set's head, so a waiter that
-       left for a buffer entry keeps its age in the set. The victim
-       writer's buffer entry is still taken ahead of parked waiters and is
-       listed in the known issues.
-     - ``t_order_noninc_wb_fill`` and ``t_order_set_wb_leave`` pass.
-       ``t_order_wb_entries`` still fails in the non-inclusive build.
+       left for a buffer entry keeps its age in the set. A WriteBack
+       claims the victim writer by asking for a writeback buffer entry,
+       which it takes from the tracker's pool in age order, and parks on
+       its set while the writer serves another WriteBack.
+     - ``t_order_noninc_wb_fill``, ``t_order_set_wb_leave`` and
+       ``t_order_wb_entries`` pass in both builds.
    * - 43
      - The tracker, the tag pipeline stages, the pass arbiter, the
        read-data match and crossbar and the walker's registered grant had
