@@ -37,23 +37,23 @@ AXI4 slave, and software over APB. One clock near 400 MHz runs everything.
 
 This is release 1.0 of the block. Both builds implement the transactions,
 ordering rules, registers and ports of the specification
-(`doc/interface.rst`), except the waiting order in three cases that tests
-show and that are listed under Known issues. The inclusive build keeps
-presence in the LLC tags, and the non-inclusive build keeps it in a snoop
-filter of 1,024 sets of 12 ways per slice, so that the LLC may drop lines
-the cores still hold. The ports and parameters are the same in both and are
-listed below. Every figure in the results table names the make target that
-measured it, and each was measured on this RTL unless its row says
-otherwise. Since the first release figures were taken, the slice's tracker
-and pass arbiter, the fabric's read-data match and the maintenance walker
-have been restructured for timing, and the tracker, tag pipeline and slice
-files split. `make test`, `make synth`, `make formal`, `make model`,
-`make pnr`, `make gate-test` and `make coverage` (in parts) were run on this
-RTL, and `make regress` made 96 of its 300 runs. What does not
+(`doc/interface.rst`). The inclusive build keeps presence in the LLC tags,
+and the non-inclusive build keeps it in a snoop filter of 1,024 sets of 12
+ways per slice, so that the LLC may drop lines the cores still hold. The
+ports and parameters are the same in both and are listed below. Every
+figure in the results table names the make target that measured it.
+Since the last full set of figures, both action tables take the rows they
+shared from one decode unit, which a proof shows changes no logic
+(`make -C formal equiv-rev`, doc/formal.rst), and three fixes of the
+waiting order changed the tracker, the non-inclusive action table and the
+victim writer, so that every waiting-order test now passes. `make test`,
+`make synth`, `make formal` and `make model` were run on this RTL.
+`make pnr`, `make gate-test`, `make coverage` and `make regress` were
+not, and their rows give the figures of the earlier RTL. What does not
 work, what misses its target and what was not run on this RTL is listed
-under Known issues. The clock at 2.5 ns is missed in synthesis by 427 ps
-(inclusive) and 322 ps (non-inclusive) after fan-out repair, while one
-slice at reduced capacity meets it after layout.
+under Known issues. The clock at 2.5 ns is missed in synthesis by
+@INC@ ps (inclusive) and @NONINC@ ps (non-inclusive) after fan-out repair,
+while one slice at reduced capacity met it after layout on the earlier RTL.
 
 ## Features
 
@@ -169,7 +169,7 @@ runs each step.
 | Uniform random read hits, eight cores, share of port bandwidth | 80% | 92.2%, both builds | `make test` (t_uniform_hits) |
 | Uniform hits while a whole-cache clean runs | 80% | 91.8% inclusive, 92.3% non-inclusive | `make test` (t_maint_uniform_hits) |
 | Streaming misses, clean victims, share of both memory ports | 85% | 95.7%, both builds | `make test` (t_stream_clean) |
-| Streaming misses, dirty victims | 85% | 91.2% inclusive, 87.7% non-inclusive | `make test` (t_stream_dirty) |
+| Streaming misses, dirty victims | 85% | 91.2% inclusive, 86.1% non-inclusive | `make test` (t_stream_dirty) |
 | Uniform hits with every clean eviction noisy | 80% | 84.1%, both builds | `make test` (t_compack_class) |
 | One slice sending hits to all eight cores, lines per cycle | none set (the test fails below 0.45) | 0.499, both builds | `make test` (t_ddat_fanout) |
 | Hits at about half of the ports' bandwidth, first-beat latency | none set | mean 17.0 cycles, worst 43 inclusive and 38 non-inclusive | `make test` (t_ddat_latency) |
@@ -298,20 +298,17 @@ present. Every other gap is listed with its reason.
 - Known performance weaknesses: in the non-inclusive build an I/O write to a
   line with filter holders takes one more pass than it needs, and I/O fill
   and commit passes sometimes reserve a data bank they do not use.
-- The whole-cache flush and threshold tests run one to seven minutes each,
+- The whole-cache flush and threshold tests run one to five minutes each,
   because a walk by sets makes 16,384 or 28,672 visits a slice. The test
   command (the CI script on a clean clone of this tree, before the last
-  documentation commits) passed in 42 minutes on eight cores, against the
-  30 minutes it aims at: lint and the 208 tests took 35 minutes, elab about
-  one, the 96 mutant rows four (91 killed, and the five proved rows
-  survived as equivalent) and formal-quick three (28 of 28). The machine
-  was shared with the last coverage tests for its first ten minutes and
-  with three regression jobs for its first 32, so its time on a free
-  machine was not measured. Two changes shortened it from the previous
-  run, which timed out at its longest test: the tests start longest first,
-  and each simulator run is held to one helper thread, which took the
-  user time of a top-level test down by about a third. The bound checkers
-  take about 40% of a top-level test's simulation time (see below).
+  documentation commits) passed in 31 minutes, with six test jobs
+  (`JOBS=6`) while two synthesis runs shared the eight cores: lint and the
+  229 tests (none expected to fail), elab, the 96 mutant rows (91 killed,
+  and the five proved rows survived as equivalent) and formal-quick (28 of
+  28). Its time with all eight cores on a free machine was not measured,
+  and the CI run of the previous tree took 29.5 minutes, so the
+  30-minute aim is at best just met. The bound checkers take 40 to 50% of
+  a top-level test's simulation time (see below).
 - After the split, hyl_tracker.v (about 1,000 lines), hyl_tag_pipe.v
   (850), hyl_slice.v (720) and hyl_slice_pipe.v (630) are still over
   600 lines, mostly port lists, wire declarations and instance connections.
