@@ -212,55 +212,68 @@ path. It also counts the flops of each unit (design description, "Flop
 budget") and fails if a slice reaches 8,000. A missing report, section or
 line that it cannot read fails the target.
 
-Measured by ``make synth`` on the current RTL, one run at a time
-(``SYNTH_JOBS=1``) on a machine shared with the coverage and test runs,
-so the run times are wall times under load:
+Measured on the current RTL by ``make synth-inc`` and ``make synth-noninc``
+(the two halves of ``make synth``), started side by side with one run at a
+time each, on a machine shared with the test command, so the run times are
+wall times under load:
 
 =================================  =================  =================
 Figure                             Inclusive          Non-inclusive
 =================================  =================  =================
-Worst slack                        -1,005.9 ps        -995.3 ps
-Total negative slack               -705,372 ps        -417,041 ps
-Failing endpoints                  3,436              2,891
-Worst slack after fan-out repair   -427.1 ps          -322.4 ps
-Total negative slack after repair  -133,018 ps        -103,043 ps
-Synthesis' estimate of the layout  +41.9 ps           +12.8 ps
+Worst slack                        -571.3 ps          -964.9 ps
+Total negative slack               -336,723 ps        -432,361 ps
+Failing endpoints                  2,189              2,670
+Worst slack after fan-out repair   -362.2 ps          -357.1 ps
+Total negative slack after repair  -134,101 ps        -151,615 ps
+Synthesis' estimate of the layout  +19.1 ps           +8.8 ps
 Flops per slice                    7,548              7,892
 Flops in the design                82,811             85,563
-Run time, first and repair run     1,600 s, 1,771 s   935 s, 1,277 s
+Run time, first and repair run     1,550 s, 616 s     1,442 s, 690 s
 =================================  =================  =================
 
-The clock is not met in either build. In the first run the worst paths are
-bound by load: one bit of the memory port's read ID register drives the
-tracker's entry decode and the buffer's poison flags in four slices through
-an unbuffered net. After repair the worst paths are bound by logic depth.
-The following table gives the worst endpoint of each unit with a failing
-endpoint in either run, as slack before and after repair.
+The clock is not met in either build. In the first run of the
+non-inclusive build the worst path is bound by load: one bit of the memory
+port's read ID register drives the tracker's entry decode and the buffer's
+poison flags in four slices through an unbuffered net. After repair the
+worst paths are bound by logic depth. The following table gives the worst
+endpoint of each unit with a failing endpoint in either run, as slack
+before and after repair.
 
 ==================  =====================  =====================  ==================================
 Unit                Inclusive              Non-inclusive          Worst path
 ==================  =====================  =====================  ==================================
-Tag pipeline        -581.5, -427.1 ps      -589.4, -322.4 ps      ``u_front.s1_line_reg`` through
-                                                                  the arbiter to ``last_read_reg``
-Tracker             -980.0, -302.7 ps      -946.2, -300.8 ps      an entry's ``agent_reg`` through
+Tracker             -571.3, -362.2 ps      -913.0, -356.5 ps      an entry's ``agent_reg`` through
                                                                   the retirement pick to another
                                                                   entry's ``state_reg``
-Replacement         +460.5, +776.3 ps      -241.7, -277.0 ps      ``u_lookup.d_rrpv_reg`` to the
+Tag pipeline        -449.7, -345.7 ps      -550.6, -357.1 ps      ``u_front.s1_line_reg`` through
+                                                                  the arbiter to the S1 registers
+Replacement         +381.0, +676.6 ps      -318.2, -243.1 ps      ``u_lookup.d_rrpv_reg`` to the
                                                                   DRRIP selector
-Memory handler      -239.6, -54.5 ps       -219.7, -47.3 ps       tracker state to the fence marks
-Maintenance walker  -297.8, +68.2 ps       -198.4, -42.5 ps       ``request_line_reg`` to
+Memory handler      -183.6, +113.8 ps      -202.1, +133.8 ps      tracker state to the writeback
+                                                                  lines and fence marks
+Maintenance walker  -239.9, +81.9 ps       -245.3, +76.4 ps       ``request_line_reg`` to
                                                                   ``request_valid_reg``
-Data buffer         -1,005.9, +275.2 ps    -995.3, +264.4 ps      the memory port's read ID to
+Data buffer         +183.4, +234.2 ps      -964.9, +226.9 ps      the memory port's read ID to
                                                                   the poison flags (first run)
-Snoop filter        none                   -84.2, +9.5 ps         to ``s1_writer_read_reg`` of the
+Snoop filter        none                   -179.9, +19.0 ps       to ``s1_writer_read_reg`` of the
                                                                   filter pipeline
-Fabric              -3.5, +254.0 ps        +27.2, +334.8 ps
 ==================  =====================  =====================  ==================================
 
-The coherence engine, the data array, the memory ports, the I/O bridge and
-the register block have no failing endpoint. Synthesis' own estimate of the
-layout, which counts the buffers left to layout and the clock tree, puts the
-worst path at +41.9 ps (inclusive) and +12.8 ps (non-inclusive).
+The non-inclusive tracker's first-run figure (-913.0 ps) is the memory
+port's read ID net, and its worst path after repair is the retirement pick.
+The coherence engine, the data array, the fabric, the memory ports, the I/O
+bridge and the register block have no failing endpoint. Synthesis' own
+estimate of the layout, which counts the buffers left to layout and the
+clock tree, puts the worst path at +19.1 ps (inclusive) and +8.8 ps
+(non-inclusive).
+
+Synthesis moves by more than 100 ps between runs on equal logic. The RTL
+that ``make -C formal equiv-rev`` proved equal to the one before it (the
+shared decode unit of the action tables and the tidying that followed)
+gave -497.9 and -645.0 ps before buffering and -420.1 and -486.8 ps after
+repair, where the one before it had given -1,005.9, -995.3, -427.1 and
+-322.4 ps. Differences between runs of a few tens of picoseconds therefore
+say little about a change.
 
 What was not run
 ----------------

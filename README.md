@@ -52,7 +52,7 @@ victim writer, so that every waiting-order test now passes. `make test`,
 not, and their rows give the figures of the earlier RTL. What does not
 work, what misses its target and what was not run on this RTL is listed
 under Known issues. The clock at 2.5 ns is missed in synthesis by
-@INC@ ps (inclusive) and @NONINC@ ps (non-inclusive) after fan-out repair,
+362 ps (inclusive) and 357 ps (non-inclusive) after fan-out repair,
 while one slice at reduced capacity met it after layout on the earlier RTL.
 
 ## Features
@@ -186,8 +186,8 @@ runs each step.
 | Metadata per LLC line, inclusive | 56 bits | 45 bits | by construction (doc/design.rst) |
 | Metadata per filter entry, non-inclusive | 44 bits | 42 bits | by construction (doc/design.rst) |
 | Flops per slice | under 8,000 | 7,548 inclusive, 7,892 non-inclusive | `make synth` |
-| Full design at 2.5 ns, slow corner, before buffering | no negative slack | worst slack -1,005.9 ps inclusive, -995.3 ps non-inclusive (missed) | `make synth` |
-| Full design at 2.5 ns, slow corner, after fan-out repair | no negative slack | worst slack -427.1 ps inclusive, -322.4 ps non-inclusive (missed) | `make synth` |
+| Full design at 2.5 ns, slow corner, before buffering | no negative slack | worst slack -571.3 ps inclusive, -964.9 ps non-inclusive (missed) | `make synth` |
+| Full design at 2.5 ns, slow corner, after fan-out repair | no negative slack | worst slack -362.2 ps inclusive, -357.1 ps non-inclusive (missed) | `make synth` |
 | One slice at `SET_W = 5`, 2.5 ns, WC and BC corners | no negative slack | not run on this RTL; on the earlier RTL, inclusive: setup +88.6 ps WC, hold +2.9 ps BC worst; non-inclusive: setup +79.0 ps WC, hold +15.0 ps BC worst; both routed with no DRC violation, proved equal to the RTL and leaving reset with every control output known | `make pnr-all` (doc/layout.rst) |
 | Top-level tests on a synthesized netlist of the top at `SET_W = 5` | pass | not run on this RTL; on the earlier RTL t_smoke, t_hit_latency (15 cycles) and one t_random_shared seed pass in both builds | `make gate-test` (doc/layout.rst) |
 
@@ -202,34 +202,32 @@ present. Every other gap is listed with its reason.
   held exclusive by a core, and the fill way is dirty, because both lines
   would need the entry's one writeback buffer entry. In the dirty stream test
   this is about 7% of filter victims.
-- Timing at 2.5 ns is not met, and this RTL is further from it than the
-  release RTL after fan-out repair (-310.7 and -265.7 ps then). `make synth`
-  on this RTL gives a worst slack of -427.1 ps inclusive and -322.4 ps
-  non-inclusive after fan-out repair, and -1,005.9 and -995.3 ps before
-  buffering, the same figures as the run made before the last change, which
-  moved two functions of the tracker and its sender into a shared include.
-  After
-  repair, the worst path by unit (inclusive, non-inclusive) is: the pass
-  arbiter, from the S1 line through the same-set check of the pass in S1,
-  the eligibility, the class split and the 40-way round-robin into the
-  granted pass's registers (-427.1, -322.4 ps, 37 cells); the tracker, from
-  an entry's agent through the pick of the I/O or maintenance retirement and
-  the retirement vector into the other entries' state (-302.7, -300.8 ps);
-  the replacement selector from the decide stage's RRPV row (-277.0 ps
-  non-inclusive); the memory handler's fence marks (-54.5, -47.3 ps); and
-  the walker's request valid (-42.5 ps non-inclusive). Before buffering the
-  worst paths are the memory port's read ID register, one flop driving the
-  tracker's entry decode and the buffer's poison flags in four slices. Two
-  rounds of restructuring were made in this RTL: one-hot retirement and
+- Timing at 2.5 ns is not met. `make synth` on this RTL gives a worst slack
+  of -362.2 ps inclusive and -357.1 ps non-inclusive after fan-out repair,
+  and -571.3 and -964.9 ps before buffering (the release RTL gave -310.7 and
+  -265.7 ps after repair). After repair the worst paths by unit (inclusive,
+  non-inclusive) are: the tracker, from an entry's agent through the pick
+  of the I/O or maintenance retirement and the retirement vector into the
+  other entries' state (-362.2, -356.5 ps); the pass arbiter, from the S1
+  line through the same-set check, the eligibility, the class split and the
+  40-way round-robin into the granted pass's registers (-345.7, -357.1 ps);
+  and the replacement selector from the decide stage's RRPV row (-243.1 ps
+  non-inclusive). Before buffering the worst non-inclusive path is the
+  memory port's read ID register, one flop driving the tracker's entry
+  decode and the buffer's poison flags in four slices. Synthesis moves by
+  more than 100 ps between runs on equal logic: the RTL that
+  `make -C formal equiv-rev` proved equal to the one before it gave -420.1
+  and -486.8 ps after repair where that one had given -427.1 and -322.4 ps.
+  Two rounds of restructuring were made for timing: one-hot retirement and
   list checks, queue sizes in counters, the set count and the write stage's
   wait state looked up in decide, same-set blocked bits registered a cycle
   ahead, the grant fields as OR trees, the walker's scan grant registered,
-  and the read-data match's grant registered (the fabric now meets timing
-  with +254.0 and +334.8 ps). Copies of the S1 set for the arbiter's
-  compares were tried and made it worse. The next steps would be to split
-  pass arbitration into a pre-select and a grant cycle, to register the
-  retirement pick, and to register the read response at the slice input,
-  as the plan's timing section describes.
+  and the read-data match's grant registered (the fabric meets timing).
+  Copies of the S1 set for the arbiter's compares were tried and made it
+  worse. The next steps would be to split pass arbitration into a
+  pre-select and a grant cycle, to register the retirement pick, and to
+  register the read response at the slice input, as the plan's timing
+  section describes.
 - At 32 sets the snoop filter is built from flops, so `make pnr` places no
   filter macro of the full size. The layout passes at 2.5 ns while the full
   design does not, because the slice's ports are timed against fixed
