@@ -405,9 +405,9 @@ listed in the models document.
        a cycle ahead, the grant fields as OR trees, the walker's scan grant
        registered, and the match's grant registered with the slice's idle
        stage removed, so the hit path stays at 15 cycles. The clock is
-       still missed (-427.1 and -322.4 ps after repair), now in the 40-way
-       arbitration and the tracker's retirement pick, and is listed in the
-       known issues.
+       still missed (-362.2 and -357.1 ps after repair on the current
+       RTL), now in the 40-way arbitration and the tracker's retirement
+       pick, and is listed in the known issues.
      - ``make synth``; bound assertions on the counters, the set count, the
        decide-stage lookups and the blocked bits; ``t_set_storm``,
        ``t_same_set_arrivals``, ``t_queue_exhaust``, ``t_ddat_hotspot``,
