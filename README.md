@@ -300,7 +300,7 @@ present. Every other gap is listed with its reason.
   because a walk by sets makes 16,384 or 28,672 visits a slice. The test
   command (the CI script on a clean clone of this tree, before the last
   documentation commits) passed in 31 minutes, with six test jobs
-  (`JOBS=6`) while two synthesis runs shared the eight cores: lint and the
+  (JOBS=6) while two synthesis runs shared the eight cores: lint and the
   229 tests (none expected to fail), elab, the 96 mutant rows (91 killed,
   and the five proved rows survived as equivalent) and formal-quick (28 of
   28). Its time with all eight cores on a free machine was not measured,
