@@ -36,6 +36,14 @@
 `define HYL_NUM_COS 4
 `define HYL_RRPV_W 2
 
+// Tag bits at a set count: the line above the set index, less PA[18:16],
+// which the slice number rebuilds
+`define HYL_TAG_BITS(set_w) (`HYL_LINE_W - (set_w) - `HYL_SLICE_W)
+
+// A scan pass carries its way and array above the set in its line field
+`define HYL_SCAN_WAY_LSB(set_w) (set_w)
+`define HYL_SCAN_FILTER_BIT(set_w) ((set_w) + `HYL_WAY_W)
+
 // Data
 `define HYL_BEAT_W 256
 `define HYL_LINE_BITS 512

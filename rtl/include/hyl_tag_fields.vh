@@ -1,5 +1,5 @@
 // Tag and line conversions of the tag pipeline, included inside a module that
-// defines SET_W, TAG_W and MY_SLICE
+// defines SET_W, TAG_W and SLICE_ID
 
 // Line bits kept in the tag: everything above the set index except PA[18:16]
 function [TAG_W-1:0] tag_of;
@@ -38,7 +38,7 @@ function [`HYL_LINE_W-1:0] line_of;
       end
     end
     for (bit_index = 10; bit_index <= 12; bit_index = bit_index + 1) begin
-      folded = MY_SLICE[bit_index%3];
+      folded = SLICE_ID[bit_index%3];
       for (term = bit_index % 3; term < `HYL_LINE_W; term = term + 3) begin
         if (term != bit_index) begin
           folded = folded ^ line_of[term];

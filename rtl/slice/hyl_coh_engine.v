@@ -6,7 +6,7 @@
 // miss with a victim, or park. Snoop jobs wait in a four-deep queue that the
 // pipeline reserves at its write stage, and leave one snoop message per cycle.
 module hyl_coh_engine #(
-    parameter SLICE_ID  = 0,
+    parameter [`HYL_SLICE_W-1:0] SLICE_ID  = 0,
     parameter INCLUSIVE = 1
 ) (
     input wire clk,
@@ -121,7 +121,6 @@ module hyl_coh_engine #(
   localparam QUEUE_DEPTH = 4;
   localparam JOB_W = `HYL_NUM_CORES + 1 + `HYL_CORE_W + 2 + `HYL_LINE_W + `HYL_ENTRY_W;
   localparam [2:0] QUEUE_FULL = 3'd4;
-  localparam [`HYL_SLICE_W-1:0] MY_SLICE = SLICE_ID;
 
   integer core;
 
@@ -714,7 +713,7 @@ module hyl_coh_engine #(
   wire pop = send && (remaining == {`HYL_NUM_CORES{1'b0}});
 
   assign m_snp_valid = queue_nonempty;
-  assign m_snp_flit  = {dest, head_entry, MY_SLICE, head_line, dest_op};
+  assign m_snp_flit  = {dest, head_entry, SLICE_ID, head_line, dest_op};
   assign snoop_sent  = send;
 
   // Reservations are counted with the stored jobs, so a reserved job always finds room

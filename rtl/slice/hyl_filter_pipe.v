@@ -122,7 +122,7 @@ module hyl_filter_pipe #(
     output wire                 wake
 );
 
-  localparam TAG_W = `HYL_LINE_W - SET_W - 3;
+  localparam TAG_W = `HYL_TAG_BITS(SET_W);
   localparam SF_WAYS = `HYL_FILTER_WAYS;
   localparam SF_WAY_W = 4;
   localparam [`HYL_ID_W-1:0] SLOT_BASE = `HYL_ENTRIES;

@@ -10,7 +10,7 @@
 // this slice. The walker pulses done once its transactions have retired and
 // the memory handler's fence has drained the writes issued so far.
 module hyl_maint_walker #(
-    parameter SLICE_ID = 0,
+    parameter [`HYL_SLICE_W-1:0] SLICE_ID = 0,
     parameter INCLUSIVE = 1,
     parameter SET_W = `HYL_SET_W,
     parameter FILTER_WAYS = `HYL_FILTER_WAYS,
@@ -75,7 +75,6 @@ module hyl_maint_walker #(
   localparam [SCAN_COUNT_W-1:0] SCAN_LIMIT = MAX_SCANS;
   localparam [TXN_COUNT_W:0] TXN_LIMIT = MAX_TXNS;
   localparam [BACKOFF_W-1:0] BACKOFF_START = BACKOFF;
-  localparam [`HYL_SLICE_W-1:0] MY_SLICE = SLICE_ID;
   localparam PLACES_W = SET_W + WAY_W;
   localparam COMPARE_W = 64;
 
@@ -151,8 +150,8 @@ module hyl_maint_walker #(
   // bit says whether the line is ours. The last line ends the walk before any
   // increment, so a range at the top of the address space does not wrap.
   wire [`HYL_LINE_W-1:0] step_line = request_line_reg + 1'b1;
-  wire first_ours = `HYL_SLICE_OF(maint_first_line) == MY_SLICE;
-  wire step_ours = `HYL_SLICE_OF(step_line) == MY_SLICE;
+  wire first_ours = `HYL_SLICE_OF(maint_first_line) == SLICE_ID;
+  wire step_ours = `HYL_SLICE_OF(step_line) == SLICE_ID;
   wire at_last = request_line_reg == maint_last_line;
 
   // Walked ways and sets

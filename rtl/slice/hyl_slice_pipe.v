@@ -129,7 +129,7 @@ module hyl_slice_pipe #(
 );
 
   localparam ROW_W = SET_W - 2;
-  localparam TAG_W = `HYL_LINE_W - SET_W - 3;
+  localparam TAG_W = `HYL_TAG_BITS(SET_W);
   localparam TAG_ENTRY_W = (INCLUSIVE != 0) ? TAG_W + 2 + `HYL_NUM_CORES + 1 + `HYL_CORE_W :
       TAG_W + 2;
   localparam ROW_BITS = `HYL_WAYS * `HYL_RRPV_W;

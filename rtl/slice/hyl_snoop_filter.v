@@ -60,7 +60,7 @@ module hyl_snoop_filter #(
     output wire [   `HYL_NUM_CORES-1:0] reread_early_vector
 );
 
-  localparam TAG_W = `HYL_LINE_W - SET_W - 3;
+  localparam TAG_W = `HYL_TAG_BITS(SET_W);
   localparam CORES = `HYL_NUM_CORES;
   localparam CORE_W = `HYL_CORE_W;
   localparam BANKS = `HYL_NUM_BANKS;

@@ -48,8 +48,8 @@ module hyl_tag_front #(
     output wire                   s1_set_members
 );
 
-  localparam SCAN_WAY_LSB = SET_W;
-  localparam SCAN_FILTER_BIT = SET_W + `HYL_WAY_W;
+  localparam SCAN_WAY_LSB = `HYL_SCAN_WAY_LSB(SET_W);
+  localparam SCAN_FILTER_BIT = `HYL_SCAN_FILTER_BIT(SET_W);
 
   localparam [`HYL_PASS_W-1:0] KIND_SCAN = `HYL_PASS_SCAN;
   localparam PASS_SOURCES = `HYL_ENTRIES + `HYL_NUM_CORES;

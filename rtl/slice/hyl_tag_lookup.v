@@ -8,7 +8,7 @@
 // commit will report, and command hit and victim data reads.
 module hyl_tag_lookup #(
     parameter INCLUSIVE = 1,
-    parameter SLICE_ID = 0,
+    parameter [`HYL_SLICE_W-1:0] SLICE_ID = 0,
     parameter SET_W = `HYL_SET_W,
     parameter TAG_ENTRY_W = 43
 ) (
@@ -147,12 +147,11 @@ module hyl_tag_lookup #(
     output wire [`HYL_SLOT_W-1:0] da_rd_slot
 );
 
-  localparam TAG_W = `HYL_LINE_W - SET_W - 3;
+  localparam TAG_W = `HYL_TAG_BITS(SET_W);
   localparam ROW_BITS = `HYL_WAYS * `HYL_RRPV_W;
-  localparam [`HYL_SLICE_W-1:0] MY_SLICE = SLICE_ID;
 
-  localparam SCAN_WAY_LSB = SET_W;
-  localparam SCAN_FILTER_BIT = SET_W + `HYL_WAY_W;
+  localparam SCAN_WAY_LSB = `HYL_SCAN_WAY_LSB(SET_W);
+  localparam SCAN_FILTER_BIT = `HYL_SCAN_FILTER_BIT(SET_W);
 
   // Tag entry fields
   localparam F_VALID = TAG_W;

@@ -8,7 +8,7 @@
 // beside the tags and keeps the lock masks of both arrays up to date.
 module hyl_tag_pipe #(
     parameter INCLUSIVE = 1,
-    parameter SLICE_ID = 0,
+    parameter [`HYL_SLICE_W-1:0] SLICE_ID = 0,
     parameter SET_W = `HYL_SET_W,
     parameter TAG_ENTRY_W = 43
 ) (
@@ -266,9 +266,8 @@ module hyl_tag_pipe #(
     output wire w_llc_hit
 );
 
-  localparam TAG_W = `HYL_LINE_W - SET_W - 3;
-  localparam [`HYL_SLICE_W-1:0] MY_SLICE = SLICE_ID;
-  localparam SCAN_WAY_LSB = SET_W;
+  localparam TAG_W = `HYL_TAG_BITS(SET_W);
+  localparam SCAN_WAY_LSB = `HYL_SCAN_WAY_LSB(SET_W);
   localparam PASS_SOURCES = `HYL_ENTRIES + `HYL_NUM_CORES;
 
   `include "hyl_tag_fields.vh"

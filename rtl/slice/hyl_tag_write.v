@@ -8,7 +8,7 @@
 // every row of the four banks to clear the arrays.
 module hyl_tag_write #(
     parameter INCLUSIVE = 1,
-    parameter SLICE_ID = 0,
+    parameter [`HYL_SLICE_W-1:0] SLICE_ID = 0,
     parameter SET_W = `HYL_SET_W,
     parameter TAG_ENTRY_W = 43
 ) (
@@ -160,12 +160,11 @@ module hyl_tag_write #(
 );
 
   localparam ROW_W = SET_W - 2;
-  localparam TAG_W = `HYL_LINE_W - SET_W - 3;
+  localparam TAG_W = `HYL_TAG_BITS(SET_W);
   localparam ROW_BITS = `HYL_WAYS * `HYL_RRPV_W;
-  localparam [`HYL_SLICE_W-1:0] MY_SLICE = SLICE_ID;
 
-  localparam SCAN_WAY_LSB = SET_W;
-  localparam SCAN_FILTER_BIT = SET_W + `HYL_WAY_W;
+  localparam SCAN_WAY_LSB = `HYL_SCAN_WAY_LSB(SET_W);
+  localparam SCAN_FILTER_BIT = `HYL_SCAN_FILTER_BIT(SET_W);
   localparam F_CV = TAG_W + 2;
 
   `include "hyl_tag_fields.vh"

@@ -6,7 +6,7 @@
 // Each sender picks the lowest entry that asks, as a one-hot vector, and
 // selects the entry's fields with AND-OR muxes.
 module hyl_tracker_send #(
-    parameter SLICE_ID = 0,
+    parameter [`HYL_SLICE_W-1:0] SLICE_ID = 0,
     parameter SET_W = `HYL_SET_W,
     parameter NUM_ENT = `HYL_ENTRIES
 ) (
@@ -75,8 +75,6 @@ module hyl_tracker_send #(
     output wire [`HYL_ENTRY_W-1:0] rd_entry,
     output wire [ `HYL_LINE_W-1:0] rd_line
 );
-
-  localparam [`HYL_SLICE_W-1:0] MY_SLICE = SLICE_ID;
 
   integer i;
 
@@ -212,7 +210,7 @@ module hyl_tracker_send #(
     out_rd_err,
     flit_grant,
     flit_entry,
-    MY_SLICE,
+    SLICE_ID,
     ent_txid[flit_entry*`HYL_TXID_W+:`HYL_TXID_W]
   };
 
@@ -272,10 +270,10 @@ module hyl_tracker_send #(
     {1'b0, drsp_index[`HYL_CORE_W-1:0]},
     1'b0,
     {`HYL_ENTRY_W{1'b0}},
-    MY_SLICE,
+    SLICE_ID,
     {`HYL_TXID_W{1'b0}},
       `HYL_DRSP_WB_ACK
-      } : {drsp_agent, 1'b0, drsp_index, MY_SLICE, drsp_txid, drsp_op};
+      } : {drsp_agent, 1'b0, drsp_index, SLICE_ID, drsp_txid, drsp_op};
 
   always @(*) begin
     wback_next = wback_reg;

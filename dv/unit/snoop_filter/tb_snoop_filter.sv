@@ -8,7 +8,7 @@ module tb_snoop_filter;
   localparam int ROWS = SETS / 4;
   localparam int WAYS = 12;
   localparam int WAY_W = 4;
-  localparam int TAG_W = `HYL_LINE_W - SET_W - 3;
+  localparam int TAG_W = `HYL_TAG_BITS(SET_W);
   localparam int CORES = `HYL_NUM_CORES;
   localparam int CORE_W = `HYL_CORE_W;
   localparam int HOT_SETS = 8;
