@@ -17,8 +17,9 @@ const
   MASK_WRITES : 1;
   REQUESTS : 3;
   OVERTAKE_BOUND : 0;
+  WAIT_BOUND : 16;
 
-  -- Pipeline positions after arbitration
+  -- Pipeline positions after the grant
   SRAM1 : 1;
   SRAM2 : 2;
   DECIDE : 3;
@@ -72,6 +73,7 @@ type
     reason : Reason;
     want : Want;
     overtaken : 0..OVERTAKE_BOUND + 1;
+    waited : 0..WAIT_BOUND + 1;
     age : Age;
   end;
 
@@ -92,6 +94,7 @@ type
 var
   entry : array[EntryId] of Entry;
   pipe : array[Stage] of Pass;
+  held : Pass;
   tag : array[SetId] of array[Way] of Tag;
   class_mask : array[ClassId] of array[Way] of boolean;
   data_use : array[Ahead] of boolean;
@@ -182,14 +185,25 @@ begin
   return InFlight(k) & pipe[k].kind = PT_NEW & (k <= DECIDE | !isundefined(pipe[k].park));
 end;
 
+function Holding() : boolean;
+begin
+  return !isundefined(held.entry);
+end;
+
+function HeldNew() : boolean;
+begin
+  return Holding() & held.kind = PT_NEW;
+end;
+
 function PipeEmpty() : boolean;
 begin
-  return forall k : Stage do !InFlight(k) end;
+  return !Holding() & forall k : Stage do !InFlight(k) end;
 end;
 
 function InPipe(e : EntryId) : boolean;
 begin
-  return exists k : Stage do InFlight(k) & pipe[k].entry = e end;
+  return (Holding() & held.entry = e) |
+         exists k : Stage do InFlight(k) & pipe[k].entry = e end;
 end;
 
 function IoAcquired(e : EntryId) : boolean;
@@ -219,6 +233,11 @@ begin
         endif;
       endif;
     end;
+    if HeldNew() then
+      if EntrySet(held.entry) = s then
+        held.saw_way := true;
+      endif;
+    endif;
   endif;
 end;
 
@@ -236,6 +255,9 @@ begin
         pipe[k].saw_way := true;
       endif;
     end;
+    if HeldNew() then
+      held.saw_way := true;
+    endif;
   endif;
 end;
 
@@ -253,6 +275,9 @@ begin
         pipe[k].saw_memory := true;
       endif;
     end;
+    if HeldNew() then
+      held.saw_memory := true;
+    endif;
   endif;
 end;
 
@@ -313,8 +338,8 @@ end;
 --------------------------------------------------------------------------
 -- Data bank reservation
 
--- Cycles ahead, counted from the arbitration cycle, in which a pass of this
--- type may use its data bank
+-- Cycles ahead, counted from the grant cycle, in which a pass of this type
+-- may use its data bank
 function FirstUse(t : PassType) : 4..5;
 begin
   if t = PT_NEW then
@@ -324,20 +349,32 @@ begin
   endif;
 end;
 
+-- Two-cycle windows starting a and b cycles from now
+function WindowsMeet(a : 0..6; b : 0..6) : boolean;
+begin
+  return a + 1 >= b & a <= b + 1;
+end;
+
+-- A pick is granted in the next cycle, so its window starts one cycle later
+-- than the held candidate's and k + 1 cycles later than a pass in stage k.
 function DataBankFree(t : PassType) : boolean;
 var
-  first : 4..5;
+  first : 5..6;
   busy : boolean;
 begin
-  first := FirstUse(t);
+  first := FirstUse(t) + 1;
   busy := false;
+  if Holding() then
+    if WindowsMeet(FirstUse(held.kind), first) then
+      busy := true;
+    endif;
+  endif;
   -- Launched accesses end within two cycles, so only the passes in flight
   -- that have not launched theirs can overlap a new window
   for k : Stage do
     if InFlight(k) then
       if (pipe[k].kind = PT_NEW & k <= DECIDE) | pipe[k].kind != PT_NEW then
-        -- This pass uses cycles FirstUse - k and FirstUse - k + 1 from now
-        if FirstUse(pipe[k].kind) - k + 1 >= first & FirstUse(pipe[k].kind) - k <= first + 1 then
+        if WindowsMeet(FirstUse(pipe[k].kind) - k, first) then
           busy := true;
         endif;
       endif;
@@ -393,23 +430,29 @@ begin
   endswitch;
 end;
 
--- One tag bank: the decide-stage pass writes in the next cycle, which is the
--- new pass's first SRAM cycle. No pass may share a set with one in flight.
+-- Pre-select from registered state. A pick reaches S1 two cycles from now,
+-- when the held candidate and the passes now in S1 and S2 are still in
+-- flight, so its set must differ from theirs. With one tag bank, the pass now
+-- in S2 writes it in the pick's S1 cycle, so nothing is picked while S2 is
+-- busy.
 function Eligible(e : EntryId) : boolean;
 begin
   if !WantsPass(e) then
     return false;
   endif;
-  if InFlight(DECIDE) then
+  if InFlight(SRAM2) then
     return false;
   endif;
-  for k : Stage do
-    if InFlight(k) & k < WRITE then
-      if EntrySet(pipe[k].entry) = EntrySet(e) then
-        return false;
-      endif;
+  if Holding() then
+    if EntrySet(held.entry) = EntrySet(e) then
+      return false;
     endif;
-  end;
+  endif;
+  if InFlight(SRAM1) then
+    if EntrySet(pipe[SRAM1].entry) = EntrySet(e) then
+      return false;
+    endif;
+  endif;
   return DataBankFree(PassTypeOf(e));
 end;
 
@@ -526,7 +569,7 @@ begin
     return;
   endif;
 
-  -- Miss: victim from the mask registered at arbitration
+  -- Miss: victim from the mask taken at pre-select
   any := exists w : Way do pipe[k].candidates[w] end;
   if !any | OlderWaiter(e, W_WAY, s, pipe[k].candidates) then
     Park(k, R_NO_WAY, W_WAY);
@@ -601,6 +644,7 @@ begin
     entry[e].state := E_FREE;
   end;
   undefine pipe;
+  undefine held;
   for s : SetId do
     for w : Way do
       undefine tag[s][w];
@@ -626,7 +670,51 @@ begin
   Reset();
 end;
 
-procedure Cycle(arbitrate : boolean; p : EntryId; victim : Way; snoop : boolean);
+-- The RTL drops a candidate whose requester no longer wants a pass. Here a
+-- want changes only at the requester's own write stage, so it cannot drop.
+procedure Grant();
+var
+  e : EntryId;
+begin
+  e := held.entry;
+  assert WantsPass(e) "candidate lost its want";
+  pipe[SRAM1] := held;
+  entry[e].state := E_IN_PASS;
+  undefine held;
+end;
+
+-- The candidate mask is taken here, a cycle before the RTL forms it in S1.
+-- A way freed or a class mask written while the pass is the candidate is then
+-- stale at decide, which is what the candidate's wake match covers.
+procedure PreSelect(p : EntryId);
+begin
+  held.entry := p;
+  held.kind := PassTypeOf(p);
+  if held.kind = PT_NEW then
+    held.saw_way := false;
+    held.saw_memory := false;
+    for w : Way do
+      held.candidates[w] := Allowed(p, w) & !Locked(EntrySet(p), w);
+    end;
+  endif;
+end;
+
+procedure CountWaits();
+begin
+  for e : EntryId do
+    if WantsPass(e) & !InPipe(e) then
+      if isundefined(entry[e].waited) then
+        entry[e].waited := 0;
+      elsif entry[e].waited <= WAIT_BOUND then
+        entry[e].waited := entry[e].waited + 1;
+      endif;
+    else
+      undefine entry[e].waited;
+    endif;
+  end;
+end;
+
+procedure Cycle(pick : boolean; p : EntryId; victim : Way; snoop : boolean);
 begin
   -- Write, then decide
   if InFlight(WRITE) then
@@ -659,19 +747,14 @@ begin
     endif;
   endif;
 
-  -- Arbitrate. The candidate mask is registered for the decide stage.
-  if arbitrate then
-    pipe[SRAM1].entry := p;
-    pipe[SRAM1].kind := PassTypeOf(p);
-    if pipe[SRAM1].kind = PT_NEW then
-      pipe[SRAM1].saw_way := false;
-      pipe[SRAM1].saw_memory := false;
-      for w : Way do
-        pipe[SRAM1].candidates[w] := Allowed(p, w) & !Locked(EntrySet(p), w);
-      end;
-    endif;
-    entry[p].state := E_IN_PASS;
+  -- Grant, then pre-select
+  if Holding() then
+    Grant();
   endif;
+  if pick then
+    PreSelect(p);
+  endif;
+  CountWaits();
 end;
 
 -- External events: memory data, snoop responses, IoReady, IoCommit and
@@ -714,7 +797,7 @@ begin
   endswitch;
 end;
 
--- Clock. The parameters choose the arbitration winner, the external event,
+-- Clock. The parameters choose the pre-select pick, the external event,
 -- the victim way and whether a hit needs snoops.
 ruleset p : EntryId; ev : EntryId; victim : Way; snoop : boolean do
   rule "cycle with a pass and an event"
@@ -784,6 +867,7 @@ begin
   entry[e].filter := false;
   entry[e].want := W_NONE;
   entry[e].overtaken := 0;
+  entry[e].waited := 0;
   entry[e].age := LiveCount() - 1;
 end;
 
@@ -851,9 +935,14 @@ invariant "a line sits in at most one way"
 
 invariant "no two passes on one set"
   forall a : Stage do forall b : Stage do
-    (a < b & b < WRITE & InFlight(a) & InFlight(b)) ->
+    (a < b & InFlight(a) & InFlight(b)) ->
     EntrySet(pipe[a].entry) != EntrySet(pipe[b].entry)
   end end;
+
+invariant "a waiting requester is picked"
+  forall e : EntryId do
+    !isundefined(entry[e].waited) -> entry[e].waited <= WAIT_BOUND
+  end;
 
 invariant "retirement bound"
   forall e : EntryId do
