@@ -135,10 +135,10 @@ Pipeline model
 --------------
 
 ``model/hyl_pipeline.m`` is cycle by cycle. One rule is one clock cycle. In
-it the write stage and the decide stage act, the pipeline advances, the
-arbiter picks at most one pass, and at most one external event fires (memory
-data, snoop responses, IoReady, IoCommit or CompAck). Requests and the class
-mask write are separate rules.
+it the write stage and the decide stage act, the pipeline advances, the held
+candidate is granted into SRAM1, pre-select picks at most one new candidate,
+and at most one external event fires (memory data, snoop responses, IoReady,
+IoCommit or CompAck). Requests and the class mask write are separate rules.
 
 ====================  ======================================================
 Item                  Size
@@ -156,23 +156,33 @@ Traffic               rounds of 3 requests and one mask write, each round
                       starting from reset
 ====================  ======================================================
 
-The pass stages are arbitration, SRAM1, SRAM2, decide and write. The model
-keeps these rules:
+The pass stages are pre-select, grant, SRAM1, SRAM2, decide and write.
+Pre-select picks a candidate from the state at the start of the cycle and
+holds it in the candidate register for one cycle. The grant then moves the
+candidate into SRAM1 and decides nothing else. The RTL drops a candidate whose
+requester no longer wants a pass, but in the model a requester's want changes
+only at its own write stage, so the model asserts that every candidate is
+granted. The model keeps these rules:
 
-- No pass is arbitrated while a pass on the same set is in SRAM1, SRAM2 or
-  decide. A pass in its write stage is allowed, because its write lands
-  before the new pass reads.
-- No pass is arbitrated while a pass on the same tag bank is in decide,
-  because that pass writes in the new pass's SRAM1 cycle.
+- Pre-select skips a requester whose set is the set of the held candidate or
+  of the pass in SRAM1 or SRAM2. These are exactly the passes still in flight
+  when the pick reaches SRAM1, so no two passes of one set are ever in SRAM1
+  to write together.
+- Nothing is picked while a pass is in SRAM2, because that pass writes the
+  tag bank in the pick's SRAM1 cycle and the model has one tag bank.
 - A new-request pass may read its data bank in the two cycles after decide,
   and a completion or snoop-result pass may write it in the two cycles after
-  its write stage. The arbiter reserves these cycles at arbitration, since it
-  does not know yet whether a request will hit. Each launched access asserts
-  that the bank is free.
+  its write stage. Pre-select reserves these cycles before the pick, counting
+  the held candidate as granted, since it does not know yet whether a request
+  will hit. Each launched access asserts that the bank is free.
 - Priority is completions (fills, I/O commits), then snoop results, then new
-  requests, among the passes that the rules above allow.
-- The candidate mask (allowed by class or I/O mask and not locked) is
-  registered at arbitration and used at decide.
+  requests, among the requesters that the rules above allow. Within a class
+  the pick is free, which covers every order a round-robin pointer can give.
+- The candidate mask (allowed by class or I/O mask and not locked) is taken
+  at pre-select and used at decide. The RTL forms it a cycle later, in SRAM1.
+  We take it at the earlier point because a way freed or a mask written
+  while the pass is the candidate then leaves the mask stale, which is the
+  case that the candidate's wake match has to cover.
 - A new-request pass compares its line with the active entries at its first
   decide and, on a match, is appended to the line's list in that cycle.
 - A hit on a way locked by another entry parks (way locked). A miss with no
@@ -180,9 +190,10 @@ keeps these rules:
   read slot parks (memory slots). In the non-inclusive build a core request
   also needs the set's filter way.
 - A park takes effect at the write stage. Retirements, memory read returns,
-  class mask writes and grants are matched against every pass from SRAM1 to
-  write, and a pass that would park for a reason whose event fired during its
-  flight returns to arbitration.
+  class mask writes and grants are matched against the held candidate and
+  every pass from SRAM1 to write, and a pass that would park for a reason
+  whose event fired while it was the candidate or in flight returns to
+  arbitration.
 - A request parks behind an older entry that waits for the same resource (a
   way of its set that both may use, the set's filter way, or a memory read
   slot).
@@ -191,11 +202,18 @@ keeps these rules:
   commits as soon as its IoReady arrives.
 
 The invariants are one active entry per line, a way held by at most one
-entry, a line in at most one way, no two passes on one set in flight, no data
-bank collision, and the retirement bound. For the bound each entry counts the
-grants of a resource that it waits for which go to a younger entry, and the
-count must stay at zero (``OVERTAKE_BOUND``). An entry is therefore served
-after the older waiters only, at most 31 of them in a 32-entry tracker.
+entry, a line in at most one way, no two passes on one set from SRAM1 to
+write, no data bank collision, the waiting bound and the retirement bound.
+For the waiting bound each entry counts the cycles in which it wants a pass
+and is neither the candidate nor in flight, and the count must not exceed 16
+(``WAIT_BOUND``). Since the pick within a class is free, the bound holds for
+the RTL's round-robin too, at the model's size. With a bound of 15 the
+model finds a request that waits while two other requests to its set each
+take a new-request pass and a fill pass. For the retirement bound each entry
+counts the grants of a resource that it waits for which go to a younger
+entry, and the count must stay at zero (``OVERTAKE_BOUND``). An entry is
+therefore served after the older waiters only, at most 31 of them in a
+32-entry tracker.
 Because every round restarts from reset once the tracker drains, a state in
 which only the clock can move is a deadlock, and rumur's stuttering check
 reports it.
@@ -203,32 +221,37 @@ reports it.
 Results
 -------
 
-The counts and times below were measured by ``make model`` on the release
-RTL's models, on two threads with two runs at a time, while a synthesis run
-shared the machine. The whole of ``make model`` took 209 s.
+The counts and times below were measured by one run of ``make model`` after
+the two-cycle arbiter was added to the pipeline model. Each run had two
+threads and the runs went one at a time, while other jobs kept the eight
+cores busy (load average about 20), so the times are well above those of an
+idle machine. The whole of ``make model`` took 377 s, compilation included.
 
 ==============================================  ============  ========
 Run                                             States        Time (s)
 ==============================================  ============  ========
-Message model, inclusive                        116,943       4.4
-Message model, non-inclusive                    300,083       13.2
-Message model with I/O, inclusive               88,955        1.8
-Message model with I/O, non-inclusive           208,795       5.6
-Message model with maintenance, inclusive       45,935        0.9
-Message model with maintenance, non-inclusive   104,223       4.8
-Credit model, inclusive                         620,502       12.2
-Credit model, non-inclusive                     547,346       10.5
-Pipeline model, inclusive                       375,820       25.9
-Pipeline model, non-inclusive                   342,500       38.1
+Message model, inclusive                        116,943       8.1
+Message model, non-inclusive                    300,083       23.7
+Message model with I/O, inclusive               88,955        3.2
+Message model with I/O, non-inclusive           208,795       6.9
+Message model with maintenance, inclusive       45,935        1.5
+Message model with maintenance, non-inclusive   104,223       5.3
+Credit model, inclusive                         620,502       30.4
+Credit model, non-inclusive                     547,346       27.4
+Pipeline model, inclusive                       559,278       66.7
+Pipeline model, non-inclusive                   547,929       84.6
 ==============================================  ============  ========
 
 In the non-inclusive message model a filter victim's dirty data waits in the
 writeback buffer entry until its home step, as in the RTL, which adds about a
-thousand states to each non-inclusive run.
+thousand states to each non-inclusive run. The candidate stage and the
+waiting bound took the pipeline runs from 375,820 and 342,500 states to the
+counts above.
 
 ``make -C model old`` replays every superseded rule and expects the models to
 fail. Each of its twelve runs failed as expected, in 311 s in all, and each
-is a counterexample below.
+is a counterexample below. After the two-cycle arbiter was added, only its
+three pipeline runs were repeated, and each still failed as expected.
 
 Counterexamples
 ---------------
@@ -405,5 +428,13 @@ snoop-result passes standing for writeback passes in the middle priority. A
 round has three requests and one mask write and starts from reset. With four
 requests a round the inclusive run alone took over three minutes, which left
 no room for the non-inclusive run. Requests arrive, and snoop and I/O events
-fire, only in cycles with no pass in flight, while memory returns and CompAck
-may fire in any cycle. The filter has one way per set.
+fire, only in cycles with no candidate and no pass in flight, while memory
+returns and CompAck may fire in any cycle. The filter has one way per set.
+
+Pre-select has no round-robin pointers, since the free pick within a class
+covers them. It also leaves out the writebacks' reserved share and their
+yield to a read, the scan and its patience rule, and the command-slot rule,
+because the model has no writeback passes, no scans and one data bank. The
+registered I/O and maintenance retirement pick is not modeled either. An I/O
+write retires in the write stage of its commit pass, a core request on
+CompAck, and the model has no maintenance entries.
