@@ -109,7 +109,6 @@ module hyl_slice #(
   wire [`HYL_DUSE_W*PASS_SOURCES-1:0] req_duse;
   wire [`HYL_PASS_W*PASS_SOURCES-1:0] req_kind;
   wire [`HYL_LINE_W*PASS_SOURCES-1:0] req_line;
-  wire [SET_W*PASS_SOURCES-1:0] req_set_next;
   wire [SET_W-1:0] d_set;
   wire [`HYL_ID_W-1:0] d_id;
   wire [PASS_SOURCES-1:0] req_set_member;
@@ -354,7 +353,6 @@ module hyl_slice #(
       .req_duse          (req_duse),
       .req_kind          (req_kind),
       .req_line          (req_line),
-      .req_set_next      (req_set_next),
       .d_set             (d_set),
       .d_id              (d_id),
       .req_set_member    (req_set_member),
@@ -437,7 +435,6 @@ module hyl_slice #(
       .req_duse        (req_duse),
       .req_kind        (req_kind),
       .req_line        (req_line),
-      .req_set_next    (req_set_next),
       .d_set           (d_set),
       .d_id            (d_id),
       .req_set_member  (req_set_member),

@@ -1,9 +1,9 @@
 `include "hyl_defs.vh"
 
-// Front of the tag pipeline. The arbiter's grant selects the line and kind
-// of the new pass, which enter the S1 registers, and in S1 we form the lock
-// mask of the pass's set, its set waiters and the ways its class may take.
-// Scans carry their way and array above the set in the line register.
+// Front of the tag pipeline. The arbiter's candidate index selects the line
+// and kind of the new pass, which enter the S1 registers, and in S1 we form
+// the lock mask of the pass's set, its set waiters and the ways its class may
+// take. Scans carry their way and array above the set in the line register.
 module hyl_tag_front #(
     parameter INCLUSIVE = 1,
     parameter SET_W = `HYL_SET_W
@@ -13,9 +13,9 @@ module hyl_tag_front #(
 
     // Arbitration result
     input wire                                                 arb_valid,
-    input wire [            (`HYL_ENTRIES+`HYL_NUM_CORES)-1:0] arb_grant,
     input wire [                                `HYL_ID_W-1:0] arb_id,
-    input wire                                                 scan_grant,
+    input wire                                                 arb_scan,
+    input wire                                                 arb_evt,
     input wire [`HYL_PASS_W*(`HYL_ENTRIES+`HYL_NUM_CORES)-1:0] req_kind,
     input wire [`HYL_LINE_W*(`HYL_ENTRIES+`HYL_NUM_CORES)-1:0] req_line,
     input wire [            (`HYL_ENTRIES+`HYL_NUM_CORES)-1:0] req_set_member,
@@ -55,12 +55,15 @@ module hyl_tag_front #(
   localparam PASS_SOURCES = `HYL_ENTRIES + `HYL_NUM_CORES;
 
   reg s1_valid_reg;
+  reg s1_held_evt_reg;
   reg [`HYL_ID_W-1:0] s1_id_reg;
   reg [`HYL_PASS_W-1:0] s1_kind_reg;
   reg [`HYL_LINE_W-1:0] s1_line_reg;
 
-  // Granted line and kind as an OR over the one-hot grant, one reduction per
-  // bit
+  // Candidate's line and kind through the decode of its index, one OR
+  // reduction per bit. The grant does not steer this mux, and s1_valid_reg
+  // alone says whether the pass entered.
+  wire [PASS_SOURCES-1:0] arb_hot;
   wire [`HYL_LINE_W-1:0] arb_line;
   wire [`HYL_PASS_W-1:0] arb_kind;
   wire [`HYL_LINE_W-1:0] scan_line;
@@ -72,12 +75,17 @@ module hyl_tag_front #(
   genvar g;
   genvar field_bit;
   generate
+    for (g = 0; g < PASS_SOURCES; g = g + 1) begin : g_hot
+      localparam [`HYL_ID_W-1:0] ID = g;
+      assign arb_hot[g] = arb_id == ID;
+    end
+
     for (field_bit = 0; field_bit < `HYL_LINE_W; field_bit = field_bit + 1) begin : g_line_bit
       wire [PASS_SOURCES-1:0] column;
       for (g = 0; g < PASS_SOURCES; g = g + 1) begin : g_source
         assign column[g] = req_line[g*`HYL_LINE_W+field_bit];
       end
-      assign arb_line[field_bit] = (|(arb_grant & column)) || (scan_grant && scan_line[field_bit]);
+      assign arb_line[field_bit] = (|(arb_hot & column)) || (arb_scan && scan_line[field_bit]);
     end
 
     for (field_bit = 0; field_bit < `HYL_PASS_W; field_bit = field_bit + 1) begin : g_kind_bit
@@ -85,15 +93,17 @@ module hyl_tag_front #(
       for (g = 0; g < PASS_SOURCES; g = g + 1) begin : g_source
         assign column[g] = req_kind[g*`HYL_PASS_W+field_bit];
       end
-      assign arb_kind[field_bit] = (|(arb_grant & column)) || (scan_grant && KIND_SCAN[field_bit]);
+      assign arb_kind[field_bit] = (|(arb_hot & column)) || (arb_scan && KIND_SCAN[field_bit]);
     end
   endgenerate
 
   always @(posedge clk) begin
     if (rst) begin
-      s1_valid_reg <= 1'b0;
+      s1_valid_reg    <= 1'b0;
+      s1_held_evt_reg <= 1'b0;
     end else begin
-      s1_valid_reg <= arb_valid;
+      s1_valid_reg    <= arb_valid;
+      s1_held_evt_reg <= arb_valid && arb_evt;
     end
   end
 
@@ -133,7 +143,8 @@ module hyl_tag_front #(
   wire s1_io_write = s1_op[2] && (s1_op[1:0] != 2'b00);
   assign s1_allowed = s1_io_write ? cfg_io_mask : cfg_cos_masks[s1_cos*`HYL_WAYS+:`HYL_WAYS];
 
-  assign s1_evt = mask_update || (rel_valid && (rel_set == s1_set));
+  // A wake event met while the pass was the arbiter's candidate counts too
+  assign s1_evt = s1_held_evt_reg || mask_update || (rel_valid && (rel_set == s1_set));
 
   // Scans are not the tracker's passes
   assign s1_stage_valid = s1_valid_reg;

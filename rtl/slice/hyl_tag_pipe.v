@@ -1,11 +1,11 @@
 `include "hyl_defs.vh"
 
-// Tag pipeline: arbitrate, two SRAM cycles with the 16-way compare at the end
-// of the second, decide, write. The set of a pass in flight is frozen by the
-// same-set rule, so nothing is bypassed. This module connects the arbiter,
-// the front (S1), the lookup and decide stages, the write end and, in the
-// non-inclusive build, the snoop filter side, which looks up the filter
-// beside the tags and keeps the lock masks of both arrays up to date.
+// Tag pipeline: pre-select, grant, two SRAM cycles with the 16-way compare at
+// the end of the second, decide, write. The set of a pass in flight is frozen
+// by the same-set rule, so nothing is bypassed. This module connects the
+// arbiter, the front (S1), the lookup and decide stages, the write end and,
+// in the non-inclusive build, the snoop filter side, which looks up the
+// filter beside the tags and keeps the lock masks of both arrays up to date.
 module hyl_tag_pipe #(
     parameter INCLUSIVE = 1,
     parameter [`HYL_SLICE_W-1:0] SLICE_ID = 0,
@@ -24,7 +24,6 @@ module hyl_tag_pipe #(
     input  wire [`HYL_DUSE_W*(`HYL_ENTRIES+`HYL_NUM_CORES)-1:0] req_duse,
     input  wire [`HYL_PASS_W*(`HYL_ENTRIES+`HYL_NUM_CORES)-1:0] req_kind,
     input  wire [`HYL_LINE_W*(`HYL_ENTRIES+`HYL_NUM_CORES)-1:0] req_line,
-    input  wire [      SET_W*(`HYL_ENTRIES+`HYL_NUM_CORES)-1:0] req_set_next,
     input  wire [            (`HYL_ENTRIES+`HYL_NUM_CORES)-1:0] req_set_member,
     input  wire [                             `HYL_ENTRIES-1:0] ent_holds,
     input  wire [                  `HYL_WAY_W*`HYL_ENTRIES-1:0] ent_way,
@@ -277,7 +276,8 @@ module hyl_tag_pipe #(
   wire [`HYL_DUSE_W*PASS_SOURCES-1:0] arb_duse;
   wire arb_valid;
   wire [`HYL_ID_W-1:0] arb_id;
-  wire scan_grant;
+  wire arb_scan;
+  wire arb_evt;
 
   // Stages as the other stages see them
   wire s1_stage_valid;
@@ -339,6 +339,10 @@ module hyl_tag_pipe #(
   wire s2_sf_scan_hit;
   wire s2_sf_scan_locked;
 
+  // Arbitration compares sets with its candidate, S1 and S2 only, so the
+  // write stage's scan flag has no load here
+  wire unused_w_scan = w_scan;
+
   assign init_done = !initializing && sf_init_done;
 
   genvar g;
@@ -352,28 +356,30 @@ module hyl_tag_pipe #(
       .NUM_REQ(PASS_SOURCES),
       .SET_W  (SET_W)
   ) u_arb (
-      .clk(clk),
-      .rst(rst),
-      .enable(init_done),
-      .req_want(req_want),
-      .req_class(req_class),
-      .req_duse(arb_duse),
-      .req_set(req_sets),
-      .req_set_next(req_set_next),
-      .scan_want(s_scan_valid),
-      .scan_set(s_scan_set),
-      .scan_grant(scan_grant),
-      .flight_valid({w_valid || w_scan, d_valid, s2_valid, s1_stage_valid}),
-      .flight_set({w_set, d_set, s2_set, s1_line[SET_W-1:0]}),
-      .decide_valid(d_valid),
-      .decide_bank(d_set[1:0]),
+      .clk        (clk),
+      .rst        (rst),
+      .enable     (init_done),
+      .req_want   (req_want),
+      .req_class  (req_class),
+      .req_duse   (arb_duse),
+      .req_set    (req_sets),
+      .scan_want  (s_scan_valid),
+      .scan_set   (s_scan_set),
+      .scan_ready (s_scan_ready),
+      .s1_valid   (s1_stage_valid),
+      .s1_set     (s1_line[SET_W-1:0]),
+      .s2_valid   (s2_valid),
+      .s2_set     (s2_set),
+      .rel_valid  (rel_valid),
+      .rel_set    (rel_set),
+      .mask_update(mask_update),
       .grant_valid(arb_valid),
-      .grant(arb_grant),
-      .grant_id(arb_id),
-      .write_in_3(write_in_3)
+      .grant      (arb_grant),
+      .grant_id   (arb_id),
+      .grant_scan (arb_scan),
+      .grant_evt  (arb_evt),
+      .write_in_3 (write_in_3)
   );
-
-  assign s_scan_ready = scan_grant;
 
   hyl_tag_front #(
       .INCLUSIVE(INCLUSIVE),
@@ -382,9 +388,9 @@ module hyl_tag_pipe #(
       .clk             (clk),
       .rst             (rst),
       .arb_valid       (arb_valid),
-      .arb_grant       (arb_grant),
       .arb_id          (arb_id),
-      .scan_grant      (scan_grant),
+      .arb_scan        (arb_scan),
+      .arb_evt         (arb_evt),
       .req_kind        (req_kind),
       .req_line        (req_line),
       .req_set_member  (req_set_member),
