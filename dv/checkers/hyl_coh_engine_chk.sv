@@ -33,7 +33,8 @@ module hyl_coh_engine_chk (
     input logic                              d_sf_vict_in_llc,
     input logic                              d_sf_vict_at_fill,
     input logic                              d_sf_vict_excl,
-    input logic                              a_need_wb
+    input logic                              a_need_wb,
+    input logic                              a_commit
 );
 
   localparam logic [`HYL_ACT_W-1:0] ACT_SNOOP = 3'd3;
@@ -97,6 +98,11 @@ module hyl_coh_engine_chk (
   else
     $error("hyl_coh_engine: exclusive filter victim overlapped without a writeback buffer entry");
 
+  // The write stage does not gate the commit with the tracker's hold
+  a_held_no_commit :
+  assert property (@(posedge clk) disable iff (rst) (a_need_wb || a_need_snpq) |-> !a_commit)
+  else $error("hyl_coh_engine: a pass that can be held carries a commit");
+
   a_victim_in_miss :
   assert property (@(posedge clk) disable iff (rst) a_vict |-> (a_act == ACT_MISS))
   else $error("hyl_coh_engine: victim work outside a miss");
@@ -142,5 +148,6 @@ bind hyl_coh_engine hyl_coh_engine_chk u_hyl_coh_engine_chk (
     .d_sf_vict_in_llc (d_sf_vict_in_llc),
     .d_sf_vict_at_fill(d_sf_vict_at_fill),
     .d_sf_vict_excl   (d_sf_vict_excl),
-    .a_need_wb        (a_need_wb)
+    .a_need_wb        (a_need_wb),
+    .a_commit         (a_commit)
 );

@@ -2,10 +2,12 @@
 
 // Write end of the tag pipeline. The write stage writes the tag column and
 // replacement row of its pass, or re-reads a miss's victim column, and hands
-// the tracker its result. The victim stage one cycle later rebuilds the
-// victim line from the column, and the commit is reported four cycles after
-// the write stage with the data read's error status. After reset we walk
-// every row of the four banks to clear the arrays.
+// the tracker its result. A pass that the tracker holds for a writeback
+// buffer entry or a snoop queue place writes nothing and comes back later.
+// The victim stage one cycle later rebuilds the victim line from the column,
+// and the commit is reported four cycles after the write stage with the data
+// read's error status. After reset we walk every row of the four banks to
+// clear the arrays.
 module hyl_tag_write #(
     parameter INCLUSIVE = 1,
     parameter [`HYL_SLICE_W-1:0] SLICE_ID = 0,
@@ -324,7 +326,10 @@ module hyl_tag_write #(
     end
   end
 
-  // Write stage
+  // Write stage. Every SRAM write, data array command and job of the stage
+  // is gated by w_side, so a held pass leaves the arrays as they were and
+  // makes its writes when it passes again. The commit line is not gated,
+  // because a pass that can be held never carries a commit.
   wire w_take = w_valid_reg;
   wire [1:0] w_bank = w_line_reg[1:0];
   assign w_side = w_take && !w_hold;
@@ -364,7 +369,7 @@ module hyl_tag_write #(
   assign m_scan_rsp_locked = w_scan_locked_reg;
   assign m_scan_rsp_line = w_line_reg;
 
-  assign da_wr_valid = w_take && w_llc_write_reg;
+  assign da_wr_valid = w_side && w_llc_write_reg;
   assign da_wr_bank = w_bank;
   assign da_wr_set = w_line_reg[SET_W-1:2];
   assign da_wr_way = w_llc_way_reg;
@@ -434,7 +439,7 @@ module hyl_tag_write #(
   generate
     for (b = 0; b < 4; b = b + 1) begin : g_bank
       wire s1_here = s1_valid && (s1_bank == b);
-      wire w_write_here = w_take && w_tag_write_reg && (w_bank == b);
+      wire w_write_here = w_side && w_tag_write_reg && (w_bank == b);
       wire w_reread_here = w_side && w_reread_reg && (w_bank == b);
       wire w_repl_here = w_side && w_repl_write_reg && (w_bank == b);
       wire [`HYL_WAYS-1:0] w_way_bit = {{(`HYL_WAYS - 1) {1'b0}}, 1'b1} << w_llc_way_reg;
