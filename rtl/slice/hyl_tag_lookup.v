@@ -174,7 +174,7 @@ module hyl_tag_lookup #(
   reg [`HYL_WB_W-1:0] s2_wb_index_reg;
   reg [4:0] s2_flags_reg;
   reg [`HYL_WAYS-1:0] s2_locked_reg;
-  reg [`HYL_WAYS-1:0] s2_allowed_reg;
+  reg [`HYL_WAYS-1:0] s2_cand_reg;
   reg s2_set_wait_reg;
 
   reg d_valid_reg;
@@ -191,12 +191,12 @@ module hyl_tag_lookup #(
   reg [`HYL_WAY_W-1:0] d_sel_way_reg;
   reg [TAG_ENTRY_W-1:0] d_entry_reg;
   reg d_hit_locked_reg;
-  reg [`HYL_WAYS-1:0] d_way_valid_reg;
   reg [`HYL_WAYS-1:0] d_way_dirty_reg;
   reg [`HYL_WAYS-1:0] d_way_empty_reg;
   reg [`HYL_WAYS-1:0] d_way_excl_reg;
   reg [ROW_BITS-1:0] d_rrpv_reg;
   reg [`HYL_WAYS-1:0] d_cand_reg;
+  reg d_take_invalid_reg;
   reg d_set_wait_reg;
 
   // Wake events on the set of each stage
@@ -250,6 +250,15 @@ module hyl_tag_lookup #(
   wire s2_hit = |s2_hits;
   wire [`HYL_WAYS-1:0] s2_all_locked = s2_locked_reg | s2_extra_locked;
 
+  // Replacement candidates. S1 registers the allowed ways that no entry
+  // holds as one mask. When some candidates are invalid, decide gets only
+  // those, and the victim's valid bit is then the inverse of the flag. The
+  // filter's extra locks stay out of the invalid test, because they mark ways
+  // whose tags match a filter entry and are therefore valid.
+  wire [`HYL_WAYS-1:0] s2_invalid_cand = s2_cand_reg & ~way_valid;
+  wire s2_take_invalid = |s2_invalid_cand;
+  wire [`HYL_WAYS-1:0] s2_cand = s2_take_invalid ? s2_invalid_cand : (s2_cand_reg & ~s2_extra_locked);
+
   // A scan selects its visited way, and a filter scan brings the filter
   // entry's tag and valid bit in the LLC entry's place
   wire s2_scan = s2_kind_reg == `HYL_PASS_SCAN;
@@ -294,7 +303,7 @@ module hyl_tag_lookup #(
     s2_wb_index_reg <= s1_wb_index;
     s2_flags_reg <= {s1_fill_err, s1_comp_mode, s1_snp_kept, s1_snp_dirty, s1_snp_data};
     s2_locked_reg <= s1_locked;
-    s2_allowed_reg <= s1_allowed;
+    s2_cand_reg <= s1_allowed & ~s1_locked;
     s2_set_wait_reg <= s1_set_members && !s1_set_head;
 
     // S2 to decide
@@ -311,12 +320,12 @@ module hyl_tag_lookup #(
     d_sel_way_reg <= s2_sel_way;
     d_entry_reg <= s2_sel_entry;
     d_hit_locked_reg <= s2_sel_locked;
-    d_way_valid_reg <= way_valid;
     d_way_dirty_reg <= s2_way_dirty;
     d_way_empty_reg <= s2_way_empty;
     d_way_excl_reg <= s2_way_excl;
     d_rrpv_reg <= s2_rrpv;
-    d_cand_reg <= s2_allowed_reg & ~s2_all_locked;
+    d_cand_reg <= s2_cand;
+    d_take_invalid_reg <= s2_take_invalid;
     d_set_wait_reg <= s2_set_wait_reg;
   end
 
@@ -332,7 +341,7 @@ module hyl_tag_lookup #(
   assign d_dirty_bit    = d_entry_reg[F_DIRTY];
   assign d_set_wait     = d_set_wait_reg;
   assign d_victim_found = repl_victim_found;
-  assign d_vict_valid   = d_way_valid_reg[repl_victim_way];
+  assign d_vict_valid   = !d_take_invalid_reg;
   assign d_vict_dirty   = d_way_dirty_reg[repl_victim_way];
   assign d_vict_empty   = d_way_empty_reg[repl_victim_way];
   assign d_vict_excl    = d_way_excl_reg[repl_victim_way];
@@ -379,7 +388,7 @@ module hyl_tag_lookup #(
   assign repl_op_way = d_sel_way_reg;
   assign repl_rrpv_in = d_rrpv_reg;
   assign repl_cand = d_cand_reg;
-  assign repl_invalid = ~d_way_valid_reg;
+  assign repl_invalid = {`HYL_WAYS{d_take_invalid_reg}};
   assign repl_empty = d_way_empty_reg;
 
   // Hit data and victim data leave from decide
