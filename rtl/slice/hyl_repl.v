@@ -95,33 +95,38 @@ module hyl_repl #(
   assign victim_found = |cand_in;
   assign victim_way   = pick_way;
 
-  // Row update
-  reg [`HYL_WAYS*`HYL_RRPV_W-1:0] rrpv_update;
+  // Row update. The row of each operation is formed from the stage
+  // registers, and the operation, which comes late from the coherence
+  // engine, only selects one of them.
+  reg [`HYL_WAYS*`HYL_RRPV_W-1:0] hit_row;
+  reg [`HYL_WAYS*`HYL_RRPV_W-1:0] aged_row;
+  reg [`HYL_WAYS*`HYL_RRPV_W-1:0] fill_row;
   integer age_index;
+
+  always @(*) begin
+    hit_row = rrpv_in;
+    hit_row[op_way*`HYL_RRPV_W+:`HYL_RRPV_W] = RRPV_NEAR;
+    fill_row = rrpv_in;
+    fill_row[op_way*`HYL_RRPV_W+:`HYL_RRPV_W] = insert_rrpv;
+    aged_row = rrpv_in;
+    for (age_index = 0; age_index < `HYL_WAYS; age_index = age_index + 1) begin
+      if (cand_in[age_index] && !take_invalid) begin
+        aged_row[age_index*`HYL_RRPV_W+:`HYL_RRPV_W] =
+            rrpv_in[age_index*`HYL_RRPV_W+:`HYL_RRPV_W] + age_step;
+      end
+    end
+  end
+
+  reg [`HYL_WAYS*`HYL_RRPV_W-1:0] rrpv_update;
 
   always @(*) begin
     rrpv_update = rrpv_in;
     if (op_valid) begin
       case (op)
-        `HYL_REPL_OP_HIT: begin
-          rrpv_update[op_way*`HYL_RRPV_W+:`HYL_RRPV_W] = RRPV_NEAR;
-        end
-        `HYL_REPL_OP_VICTIM: begin
-          if (!take_invalid) begin
-            for (age_index = 0; age_index < `HYL_WAYS; age_index = age_index + 1) begin
-              if (cand_in[age_index]) begin
-                rrpv_update[age_index*`HYL_RRPV_W+:`HYL_RRPV_W] =
-                    rrpv_in[age_index*`HYL_RRPV_W+:`HYL_RRPV_W] + age_step;
-              end
-            end
-          end
-        end
-        `HYL_REPL_OP_FILL: begin
-          rrpv_update[op_way*`HYL_RRPV_W+:`HYL_RRPV_W] = insert_rrpv;
-        end
-        default: begin
-          rrpv_update = rrpv_in;
-        end
+        `HYL_REPL_OP_HIT: rrpv_update = hit_row;
+        `HYL_REPL_OP_VICTIM: rrpv_update = aged_row;
+        `HYL_REPL_OP_FILL: rrpv_update = fill_row;
+        default: rrpv_update = rrpv_in;
       endcase
     end
   end
