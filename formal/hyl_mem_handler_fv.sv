@@ -148,6 +148,17 @@ module hyl_mem_handler_fv #(
   wire alloc = wb_alloc_valid && wb_alloc_ready;
   wire wr_take = m_mem_wr_valid && m_mem_wr_ready;
 
+  // The data taken in the cycle before
+  logic rdata_taken_reg;
+  logic [`HYL_ENTRY_W-1:0] rdata_taken_id_reg;
+  logic rdata_taken_err_reg;
+
+  always_ff @(posedge clk) begin
+    rdata_taken_reg     <= !rst && rdata_take;
+    rdata_taken_id_reg  <= s_mem_rdata_id;
+    rdata_taken_err_reg <= s_mem_rdata_err;
+  end
+
   // ---------------------------------------------------------------------------
   // Shadow of the writeback entries and of their send order
 
@@ -467,7 +478,7 @@ module hyl_mem_handler_fv #(
           ((order_count_reg != '0) && !head_part_pending && !(&pend_busy_reg)));
       h_hold_no_offer : assert (!(dut.buf_rd_hold_reg && dut.wr_stage_valid_reg));
       h_hold_head : assert (!dut.buf_rd_hold_reg || (dut.buf_rd_hold_index_reg == written_entry));
-      h_read_count : assert (dut.rd_count_reg == reads_out_reg);
+      h_read_count : assert (dut.rd_count_reg == reads_out_reg + rdata_taken_reg);
       h_read_stage : assert (reads_out_reg == reads_issued_reg + dut.rd_out_valid_reg);
       h_stage_line :
       assert (!dut.rd_out_valid_reg || (line_read_reg == (dut.rd_out_line_reg == line_reg)));
@@ -483,7 +494,24 @@ module hyl_mem_handler_fv #(
     end
   end
 
-  wire unused_ok = &{1'b0, rd_done_valid, rd_done_entry, rd_done_err, wr_err_event, buf_wr_valid,
-      buf_wr_slot, buf_wr_data, buf_wr_err, buf_rd_slot, m_mem_wr_data};
+  // ---------------------------------------------------------------------------
+  // Read data goes to the entry's slot at once, and its completion follows one
+  // cycle later from the handler's register, once for every beat taken. The
+  // port's ready is the buffer's and nothing else.
+
+  always_comb begin
+    if (!rst) begin
+      a_data_to_slot :
+      assert ((buf_wr_valid == s_mem_rdata_valid) && (buf_wr_slot == {1'b0, s_mem_rdata_id}) &&
+              (buf_wr_err == s_mem_rdata_err) && (buf_wr_data == s_mem_rdata));
+      a_rdata_ready : assert (s_mem_rdata_ready == buf_wr_ready);
+      a_done_after_data : assert (rd_done_valid == rdata_taken_reg);
+      a_done_entry :
+      assert (!rd_done_valid || ((rd_done_entry == rdata_taken_id_reg) &&
+                                 (rd_done_err == rdata_taken_err_reg)));
+    end
+  end
+
+  wire unused_ok = &{1'b0, wr_err_event, buf_rd_slot, m_mem_wr_data};
 
 endmodule

@@ -7,6 +7,7 @@ module hyl_data_buffer_chk (
     input logic                       arr_wr_valid,
     input logic                       arr_wr_beat,
     input logic [    `HYL_SLOT_W-1:0] arr_wr_slot,
+    input logic                       arr_wr_err,
     input logic                       mem_wr_valid,
     input logic                       mem_wr_ready,
     input logic [    `HYL_SLOT_W-1:0] mem_wr_slot,
@@ -24,6 +25,8 @@ module hyl_data_buffer_chk (
     input logic                       out_rd_ready,
     input logic [    `HYL_SLOT_W-1:0] out_rd_slot,
     input logic                       out_rd_beat,
+    input logic                       out_rd_data_valid,
+    input logic                       out_rd_err,
     input logic                       mw_rd_valid,
     input logic                       mw_rd_ready,
     input logic [    `HYL_SLOT_W-1:0] mw_rd_slot,
@@ -178,43 +181,79 @@ module hyl_data_buffer_chk (
         arr_rd_fill ? "fill" : "main"
     );
 
+  // Poison as a reader must see it, with a memory write counted in the cycle
+  // of its data although the buffer's flag follows a cycle later. A memory
+  // write wins over a core or array write of the same slot in its cycle.
+  logic [`HYL_SLOTS-1:0] poison_model;
+  logic [`HYL_SLOTS-1:0] poison_model_next;
+  logic                  out_err_expected;
+
+  always_comb begin
+    poison_model_next = poison_model;
+    for (int slot = 0; slot < `HYL_SLOTS; slot++) begin
+      if (core_wr_grant && int'(core_wr_slot) == slot) poison_model_next[slot] = 1'b0;
+      if (arr_wr_valid && int'(arr_wr_slot) == slot) begin
+        poison_model_next[slot] = arr_wr_err || (arr_wr_beat && poison_model_next[slot]);
+      end
+      if (mem_wr_grant && int'(mem_wr_slot) == slot) poison_model_next[slot] = mem_wr_err;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) poison_model <= '0;
+    else poison_model <= poison_model_next;
+    if (out_rd_valid && out_rd_ready) out_err_expected <= poison_model[out_rd_slot];
+  end
+
+  a_out_rd_err :
+  assert property (@(posedge clk) disable iff (rst) out_rd_data_valid |-> out_rd_err == out_err_expected)
+  else
+    $error(
+        "hyl_data_buffer: output read returned poison %b, the slot's is %b",
+        out_rd_err,
+        out_err_expected
+    );
+
 endmodule
 
 bind hyl_data_buffer hyl_data_buffer_chk u_hyl_data_buffer_chk (
-    .clk          (clk),
-    .rst          (rst),
-    .arr_wr_valid (arr_wr_valid),
-    .arr_wr_beat  (arr_wr_beat),
-    .arr_wr_slot  (arr_wr_slot),
-    .mem_wr_valid (mem_wr_valid),
-    .mem_wr_ready (mem_wr_ready),
-    .mem_wr_slot  (mem_wr_slot),
-    .mem_wr_data  (mem_wr_data),
-    .mem_wr_err   (mem_wr_err),
-    .core_wr_valid(core_wr_valid),
-    .core_wr_ready(core_wr_ready),
-    .core_wr_slot (core_wr_slot),
-    .core_wr_beat (core_wr_beat),
-    .core_wr_data (core_wr_data),
-    .arr_rd_valid (arr_rd_valid),
-    .arr_rd_beat  (arr_rd_beat),
-    .arr_rd_slot  (arr_rd_slot),
-    .out_rd_valid (out_rd_valid),
-    .out_rd_ready (out_rd_ready),
-    .out_rd_slot  (out_rd_slot),
-    .out_rd_beat  (out_rd_beat),
-    .mw_rd_valid  (mw_rd_valid),
-    .mw_rd_ready  (mw_rd_ready),
-    .mw_rd_slot   (mw_rd_slot),
-    .arr_wr_half  (arr_wr_half),
-    .core_wr_half (core_wr_half),
-    .mem_wr_grant (mem_wr_grant),
-    .core_wr_grant(core_wr_grant),
-    .arr_rd_main  (arr_rd_main),
-    .out_rd_main  (out_rd_main),
-    .arr_rd_pair  (arr_rd_pair),
-    .out_rd_pair  (out_rd_pair),
-    .mw_rd_grant  (mw_rd_grant),
-    .arr_rd_fill  (arr_rd_fill),
-    .out_rd_fill  (out_rd_fill)
+    .clk              (clk),
+    .rst              (rst),
+    .arr_wr_valid     (arr_wr_valid),
+    .arr_wr_beat      (arr_wr_beat),
+    .arr_wr_slot      (arr_wr_slot),
+    .arr_wr_err       (arr_wr_err),
+    .mem_wr_valid     (mem_wr_valid),
+    .mem_wr_ready     (mem_wr_ready),
+    .mem_wr_slot      (mem_wr_slot),
+    .mem_wr_data      (mem_wr_data),
+    .mem_wr_err       (mem_wr_err),
+    .core_wr_valid    (core_wr_valid),
+    .core_wr_ready    (core_wr_ready),
+    .core_wr_slot     (core_wr_slot),
+    .core_wr_beat     (core_wr_beat),
+    .core_wr_data     (core_wr_data),
+    .arr_rd_valid     (arr_rd_valid),
+    .arr_rd_beat      (arr_rd_beat),
+    .arr_rd_slot      (arr_rd_slot),
+    .out_rd_valid     (out_rd_valid),
+    .out_rd_ready     (out_rd_ready),
+    .out_rd_slot      (out_rd_slot),
+    .out_rd_beat      (out_rd_beat),
+    .out_rd_data_valid(out_rd_data_valid),
+    .out_rd_err       (out_rd_err),
+    .mw_rd_valid      (mw_rd_valid),
+    .mw_rd_ready      (mw_rd_ready),
+    .mw_rd_slot       (mw_rd_slot),
+    .arr_wr_half      (arr_wr_half),
+    .core_wr_half     (core_wr_half),
+    .mem_wr_grant     (mem_wr_grant),
+    .core_wr_grant    (core_wr_grant),
+    .arr_rd_main      (arr_rd_main),
+    .out_rd_main      (out_rd_main),
+    .arr_rd_pair      (arr_rd_pair),
+    .out_rd_pair      (out_rd_pair),
+    .mw_rd_grant      (mw_rd_grant),
+    .arr_rd_fill      (arr_rd_fill),
+    .out_rd_fill      (out_rd_fill)
 );

@@ -10,6 +10,7 @@ module hyl_mem_handler_chk (
     input logic [ `HYL_LINE_W-1:0] rd_line,
     input logic                    rd_done_valid,
     input logic [`HYL_ENTRY_W-1:0] rd_done_entry,
+    input logic                    rd_done_err,
     input logic                    wb_alloc_ready,
     input logic [   `HYL_WB_W-1:0] wb_alloc_index,
     input logic                    wb_alloc_valid,
@@ -33,6 +34,7 @@ module hyl_mem_handler_chk (
     input logic                    s_mem_rdata_valid,
     input logic                    s_mem_rdata_ready,
     input logic [`HYL_ENTRY_W-1:0] s_mem_rdata_id,
+    input logic                    s_mem_rdata_err,
     input logic                    m_mem_wr_valid,
     input logic                    m_mem_wr_ready,
     input logic [             4:0] m_mem_wr_id,
@@ -59,6 +61,7 @@ module hyl_mem_handler_chk (
   logic      [ `HYL_LINE_W-1:0] pend_line                                           [PEND];
   int                           reads_out;
   logic      [`HYL_ENTRIES-1:0] read_busy;
+  logic      [`HYL_ENTRIES-1:0] read_due;
 
   wire                          rd_take = rd_valid && rd_ready;
   wire                          rdata_take = s_mem_rdata_valid && s_mem_rdata_ready;
@@ -102,6 +105,7 @@ module hyl_mem_handler_chk (
       pend_valid <= '0;
       reads_out  <= 0;
       read_busy  <= '0;
+      read_due   <= '0;
     end else begin
       if (wb_alloc_valid && wb_alloc_ready) wb_state[wb_alloc_index] <= RESERVED;
       if (wb_send_valid) begin
@@ -122,6 +126,8 @@ module hyl_mem_handler_chk (
       reads_out <= reads_out + int'(rd_take) - int'(rdata_take);
       if (rd_take) read_busy[rd_entry] <= 1'b1;
       if (rd_done_valid) read_busy[rd_done_entry] <= 1'b0;
+      if (rd_take) read_due[rd_entry] <= 1'b1;
+      if (rdata_take) read_due[s_mem_rdata_id] <= 1'b0;
     end
   end
 
@@ -210,10 +216,42 @@ module hyl_mem_handler_chk (
   assert property (@(posedge clk) disable iff (rst) m_mem_wr_valid |-> buf_rd_data_valid)
   else $error("hyl_mem_handler: write offered without buffer data");
 
-  a_done_with_data :
+  // Completion, one cycle after the data, once for every beat taken
+  logic                    rdata_taken;
+  logic [`HYL_ENTRY_W-1:0] rdata_taken_id;
+  logic                    rdata_taken_err;
+
+  always_ff @(posedge clk) begin
+    rdata_taken     <= !rst && rdata_take;
+    rdata_taken_id  <= s_mem_rdata_id;
+    rdata_taken_err <= s_mem_rdata_err;
+  end
+
+  a_done_after_data :
+  assert property (@(posedge clk) disable iff (rst) rd_done_valid == rdata_taken)
+  else
+    $error(
+        "hyl_mem_handler: read done %b one cycle after data taken %b", rd_done_valid, rdata_taken
+    );
+
+  a_done_entry :
   assert property (@(posedge clk) disable iff (rst)
-      rd_done_valid |-> rdata_take && s_mem_rdata_id == rd_done_entry)
-  else $error("hyl_mem_handler: read done for entry %0d without its data", rd_done_entry);
+      rd_done_valid |-> rd_done_entry == rdata_taken_id && rd_done_err == rdata_taken_err)
+  else
+    $error(
+        "hyl_mem_handler: read done for entry %0d, data was for entry %0d",
+        rd_done_entry,
+        rdata_taken_id
+    );
+
+  // The port is held back by the buffer alone
+  a_rdata_ready :
+  assert property (@(posedge clk) disable iff (rst) s_mem_rdata_ready == buf_wr_ready)
+  else $error("hyl_mem_handler: memory read data ready differs from the buffer's");
+
+  a_data_for_read :
+  assert property (@(posedge clk) disable iff (rst) rdata_take |-> read_due[s_mem_rdata_id])
+  else $error("hyl_mem_handler: read data for entry %0d, which has no read", s_mem_rdata_id);
 
   a_idle :
   assert property (@(posedge clk) disable iff (rst) wb_idle == (all_free && pend_valid == '0))
@@ -230,6 +268,7 @@ bind hyl_mem_handler hyl_mem_handler_chk u_hyl_mem_handler_chk (
     .rd_line          (rd_line),
     .rd_done_valid    (rd_done_valid),
     .rd_done_entry    (rd_done_entry),
+    .rd_done_err      (rd_done_err),
     .wb_alloc_ready   (wb_alloc_ready),
     .wb_alloc_index   (wb_alloc_index),
     .wb_alloc_valid   (wb_alloc_valid),
@@ -253,6 +292,7 @@ bind hyl_mem_handler hyl_mem_handler_chk u_hyl_mem_handler_chk (
     .s_mem_rdata_valid(s_mem_rdata_valid),
     .s_mem_rdata_ready(s_mem_rdata_ready),
     .s_mem_rdata_id   (s_mem_rdata_id),
+    .s_mem_rdata_err  (s_mem_rdata_err),
     .m_mem_wr_valid   (m_mem_wr_valid),
     .m_mem_wr_ready   (m_mem_wr_ready),
     .m_mem_wr_id      (m_mem_wr_id),

@@ -230,9 +230,10 @@ module hyl_axi_mem_port (
   assign m_mem_wlast  = 1'b1;
 
   // Read data. Every slice output comes straight from a register, with one
-  // skid entry behind it, because the slice loads its buffer's fill flags and
-  // poison flags from these signals in the same cycle. SLVERR and DECERR both
-  // set RRESP[1].
+  // skid entry behind it, because the slice writes the data into its buffer
+  // RAM in the same cycle. The slice registers the ID and error before any
+  // decode, so the ID register drives only four slices' flops and RAM
+  // addresses. SLVERR and DECERR both set RRESP[1].
   reg [SLICES-1:0] r_valid_reg;
   reg [ENTRY_W-1:0] r_id_reg;
   reg r_err_reg;

@@ -3,8 +3,9 @@
 // Memory reads and the writeback buffer of one slice. A read enters a
 // one-entry stage and waits there while its line is being written (in a sent
 // writeback entry or in the pending-write list), and its data goes straight
-// into the entry's buffer slot. The offer to the port is a flop, so a read's
-// line is checked one cycle ahead of its offer. Sent writebacks leave in send
+// into the entry's buffer slot, while the tracker hears of it one cycle later
+// from a register. The offer to the port is a flop, so a read's line is
+// checked one cycle ahead of its offer. Sent writebacks leave in send
 // order: the data is read from the buffer and offered to the port in the next
 // cycle, and the offer is repeated until the port takes it. A written line
 // then stays in the pending-write list, by a partial address, until its
@@ -112,6 +113,9 @@ module hyl_mem_handler #(
   reg [`HYL_LINE_W-1:0] rd_out_line_reg;
   reg [READ_COUNT_W-1:0] rd_count_reg;
   reg [READ_COUNT_W-1:0] rd_count_next;
+  reg rd_done_valid_reg;
+  reg [`HYL_ENTRY_W-1:0] rd_done_entry_reg;
+  reg rd_done_err_reg;
 
   wire [`HYL_LINE_W-1:0] rd_check_line = rd_out_valid_reg ? rd_out_line_reg : rd_line;
 
@@ -343,11 +347,13 @@ module hyl_mem_handler #(
     end
   end
 
+  // A read counts until the tracker hears of its data, so that the tracker
+  // never has more than the limit waiting
   always @(*) begin
     rd_count_next = rd_count_reg;
-    if (rd_take && !rd_data_take) begin
+    if (rd_take && !rd_done_valid_reg) begin
       rd_count_next = rd_count_reg + 1'b1;
-    end else if (rd_data_take && !rd_take) begin
+    end else if (rd_done_valid_reg && !rd_take) begin
       rd_count_next = rd_count_reg - 1'b1;
     end
   end
@@ -359,12 +365,12 @@ module hyl_mem_handler #(
   assign buf_wr_err = s_mem_rdata_err;
   assign s_mem_rdata_ready = buf_wr_ready;
 
-  // The port presents read data from its own registers, so the tracker hears
-  // of the read in the cycle the data is written, and acts on it one cycle
-  // later, when the slot can be read.
-  assign rd_done_valid = rd_data_take;
-  assign rd_done_entry = s_mem_rdata_id;
-  assign rd_done_err = s_mem_rdata_err;
+  // The tracker hears of a read one cycle after its data is written, from our
+  // own register, so that the port's ID flop reaches no entry decode. The
+  // buffer's flags of the slot are late by the same cycle.
+  assign rd_done_valid = rd_done_valid_reg;
+  assign rd_done_entry = rd_done_entry_reg;
+  assign rd_done_err = rd_done_err_reg;
 
   // Control state
   always @(posedge clk) begin
@@ -378,6 +384,7 @@ module hyl_mem_handler #(
       rd_out_valid_reg   <= 1'b0;
       rd_issue_reg       <= 1'b0;
       rd_count_reg       <= {READ_COUNT_W{1'b0}};
+      rd_done_valid_reg  <= 1'b0;
     end else begin
       for (i = 0; i < WB_ENTRIES; i = i + 1) begin
         wb_state_reg[i] <= wb_state_next[i];
@@ -388,12 +395,15 @@ module hyl_mem_handler #(
       rd_out_valid_reg   <= rd_out_valid_next;
       rd_issue_reg       <= rd_issue_next;
       rd_count_reg       <= rd_count_next;
+      rd_done_valid_reg  <= rd_data_take;
     end
   end
 
   // Addresses and identifiers
   always @(posedge clk) begin
     buf_rd_hold_index_reg <= buf_rd_index;
+    rd_done_entry_reg     <= s_mem_rdata_id;
+    rd_done_err_reg       <= s_mem_rdata_err;
     if (rd_take) begin
       rd_out_entry_reg <= rd_entry;
       rd_out_line_reg  <= rd_line;

@@ -7,7 +7,8 @@
 // halves for the 32 entry slots, and a flag per entry slot tells readers
 // which pair holds the line. Writes to the writeback slots are copied into a
 // pair of writeback halves, which memory writes read. A poison flag per slot
-// follows the data's error state.
+// follows the data's error state. A memory write reaches its flags one cycle
+// after its data, from a register, and reads in that cycle see it forwarded.
 module hyl_data_buffer (
     input  wire                       clk,
     input  wire                       rst,
@@ -54,6 +55,28 @@ module hyl_data_buffer (
   localparam HALVES = 2;
   localparam DATA_W = `HYL_BEAT_W;
 
+  // Memory write as the flags see it, one cycle after the data, so that the
+  // port's read ID flop reaches no slot decode
+  reg mem_flag_valid_reg;
+  reg [FILL_W-1:0] mem_flag_slot_reg;
+  reg mem_flag_err_reg;
+
+  wire [`HYL_SLOT_W-1:0] mem_flag_slot = {{(`HYL_SLOT_W - FILL_W) {1'b0}}, mem_flag_slot_reg};
+  wire unused_mem_wr_slot = &{1'b0, mem_wr_slot[`HYL_SLOT_W-1:FILL_W]};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      mem_flag_valid_reg <= 1'b0;
+    end else begin
+      mem_flag_valid_reg <= mem_wr_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    mem_flag_slot_reg <= mem_wr_slot[FILL_W-1:0];
+    mem_flag_err_reg  <= mem_wr_err;
+  end
+
   // Fill flags: set by a memory write of the slot, cleared by any other write
   reg  [FILL_SLOTS-1:0] fill_reg;
   reg  [FILL_SLOTS-1:0] fill_next;
@@ -73,9 +96,12 @@ module hyl_data_buffer (
   wire core_wr_grant = core_wr_valid && core_wr_ready;
 
   // Read grants. The array and the output read from the pair that holds
-  // their slot, and collide only on the same half of the same pair.
-  wire arr_rd_fill = fill_space[arr_rd_slot];
-  wire out_rd_fill = fill_space[out_rd_slot];
+  // their slot, and collide only on the same half of the same pair. A slot
+  // whose memory write has not reached its flags yet is in the fill pair.
+  wire arr_rd_late = mem_flag_valid_reg && arr_rd_slot == mem_flag_slot;
+  wire out_rd_late = mem_flag_valid_reg && out_rd_slot == mem_flag_slot;
+  wire arr_rd_fill = fill_space[arr_rd_slot] || arr_rd_late;
+  wire out_rd_fill = fill_space[out_rd_slot] || out_rd_late;
 
   wire [HALVES-1:0] arr_rd_half = {arr_rd_valid && arr_rd_beat, arr_rd_valid && !arr_rd_beat};
   wire [HALVES-1:0] out_rd_half = {out_rd_beat, !out_rd_beat};
@@ -175,12 +201,13 @@ module hyl_data_buffer (
     for (slot = 0; slot < FILL_SLOTS; slot = slot + 1) begin : g_fill_flag
       localparam [`HYL_SLOT_W-1:0] SLOT_INDEX = slot;
 
-      wire set_here = mem_wr_grant && mem_wr_slot == SLOT_INDEX;
+      wire set_here = mem_flag_valid_reg && mem_flag_slot == SLOT_INDEX;
       wire clear_here = (core_wr_grant && core_wr_slot == SLOT_INDEX) ||
           (arr_wr_valid && arr_wr_slot == SLOT_INDEX);
 
+      // A write in the cycle of the late set came after the memory data
       always @(*) begin
-        fill_next[slot] = set_here || (fill_reg[slot] && !clear_here);
+        fill_next[slot] = (set_here || fill_reg[slot]) && !clear_here;
       end
     end
   endgenerate
@@ -195,8 +222,9 @@ module hyl_data_buffer (
 
   // Poison flags. A line is assembled from beat 0 and then beat 1 of one
   // array read, so beat 0 sets the flag and beat 1 can only add to it. Each
-  // flag decodes its own writers, so the late memory and core grants reach a
-  // flag through a few gates and never through a mux over all slots.
+  // flag decodes its own writers, so the late core grant reaches a flag
+  // through a few gates and never through a mux over all slots. The late
+  // memory write is applied first, because the writes of its cycle are newer.
   reg  [     SLOTS-1:0] poison_reg;
   reg  [     SLOTS-1:0] poison_next;
 
@@ -207,9 +235,10 @@ module hyl_data_buffer (
       localparam [`HYL_SLOT_W-1:0] SLOT_INDEX = slot;
 
       wire arr_here = arr_wr_valid && arr_wr_slot == SLOT_INDEX;
-      wire mem_here = mem_wr_grant && mem_wr_slot == SLOT_INDEX;
+      wire mem_here = mem_flag_valid_reg && mem_flag_slot == SLOT_INDEX;
       wire core_here = core_wr_grant && core_wr_slot == SLOT_INDEX;
-      wire before_arr = mem_here ? mem_wr_err : !core_here && poison_reg[slot];
+      wire after_mem = mem_here ? mem_flag_err_reg : poison_reg[slot];
+      wire before_arr = !core_here && after_mem;
 
       always @(*) begin
         if (arr_here) begin
@@ -254,7 +283,7 @@ module hyl_data_buffer (
     if (out_rd_grant) begin
       out_rd_beat_reg <= out_rd_beat;
       out_rd_fill_reg <= out_rd_fill;
-      out_rd_err_reg  <= poison_space[out_rd_slot];
+      out_rd_err_reg  <= out_rd_late ? mem_flag_err_reg : poison_space[out_rd_slot];
     end
   end
 

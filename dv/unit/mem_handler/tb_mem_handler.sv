@@ -276,6 +276,7 @@ module tb_mem_handler;
   int rd_out_max[SL];
   int rd_wait[SL];
   longint rd_done_total[SL];
+  int rd_done_due[SL];
 
   // Writeback entries per slice: 0 free, 1 reserved, 2 sent
   int wb_state[SL][WBN];
@@ -447,6 +448,7 @@ module tb_mem_handler;
       for (int p = 0; p < PEND; p++) pend_busy[s][p] = 0;
       wb_order[s].delete();
       rd_out_count[s] = 0;
+      rd_done_due[s] = -1;
       rd_staged[s] = 0;
       rd_cause_seen[s] = 0;
       rd_offer_held[s] = 0;
@@ -472,6 +474,7 @@ module tb_mem_handler;
     int idx;
     line_t check_line;
     bit fence_due;
+    int written_now;
 
     // Fence done in the first cycle after its start with no marked write left
     fence_due = fence_active[s] && !fence_marked(s);
@@ -538,8 +541,10 @@ module tb_mem_handler;
 
 
     // Read data into the buffer
+    written_now = -1;
     if (buf_wr_valid[s] && buf_wr_ready[s]) begin
       e = buf_wr_slot[s];
+      written_now = e;
       if (e >= ENTRIES) fail($sformatf("slice %0d memory data to slot %0d", s, e));
       else if (!rd_busy[s][e] || !rd_returned[s][e])
         fail($sformatf("slice %0d unexpected data for entry %0d", s, e));
@@ -554,9 +559,13 @@ module tb_mem_handler;
       buf_err[s][e]  = buf_wr_err[s];
     end
 
-    // Read done, in the cycle its data is written
+    // Read done, in the cycle after its data is written
+    if (rd_done_due[s] >= 0 && !rd_done_valid[s])
+      fail($sformatf("slice %0d no done for entry %0d after its data", s, rd_done_due[s]));
     if (rd_done_valid[s]) begin
       e = rd_done_entry[s];
+      if (e != rd_done_due[s])
+        fail($sformatf("slice %0d done for entry %0d, data was for %0d", s, e, rd_done_due[s]));
       if (!rd_busy[s][e] || !rd_written[s][e])
         fail($sformatf("slice %0d done for entry %0d without data", s, e));
       else begin
@@ -569,6 +578,7 @@ module tb_mem_handler;
         rd_done_total[s]++;
       end
     end
+    rd_done_due[s] = written_now;
 
     // Writeback allocation, send and cancel
     if (wb_alloc_valid[s] && wb_alloc_ready[s]) begin
