@@ -21,7 +21,11 @@ module hyl_fabric_match_fv #(
   localparam NS = `HYL_NUM_SLICES;
   localparam AW = `HYL_AGENT_W;
   localparam DW = `HYL_DDAT_W;
-  localparam HISTORY = LATENCY + 2;
+
+  // Beats of a line on the link, which the slices below send and the
+  // destinations credit one by one. The match must take as many credits.
+  localparam LINE_BEATS = `HYL_LINE_BITS / `HYL_BEAT_W;
+  localparam HISTORY = LATENCY + LINE_BEATS;
   localparam COUNT_W = 8;
   localparam WAIT_W = 7;
 
@@ -71,7 +75,8 @@ module hyl_fabric_match_fv #(
   );
 
   // ---------------------------------------------------------------------------
-  // Slices send beat 0 exactly LATENCY cycles after their go, and beat 1 next
+  // Slices send beat 0 exactly LATENCY cycles after their go, and the other
+  // beats in the cycles that follow
 
   logic [NS-1:0] go_history_reg[0:HISTORY-1];
   logic [AW-1:0] agent_history_reg[0:HISTORY-1][0:NS-1];
@@ -104,7 +109,10 @@ module hyl_fabric_match_fv #(
 
   // Entry j of the history holds the go of j + 1 cycles ago
   always_comb begin
-    s_ddat_valid = go_history_reg[LATENCY-1] | go_history_reg[LATENCY];
+    s_ddat_valid = '0;
+    for (step = LATENCY - 1; step < LATENCY - 1 + LINE_BEATS; step = step + 1) begin
+      s_ddat_valid = s_ddat_valid | go_history_reg[step];
+    end
   end
 
   // While progress is checked (PROGRESS = 1), the other properties are left to
@@ -122,17 +130,24 @@ module hyl_fabric_match_fv #(
 
   genvar d;
   genvar s;
+  genvar stage;
   generate
     for (d = 0; d < NA; d = d + 1) begin : g_dest
       logic [NS-1:0] go_here;
       logic [NS-1:0] beat_from;
 
       for (s = 0; s < NS; s = s + 1) begin : g_slice
+        logic [LINE_BEATS-1:0] beat_at_age;
+
         assign go_here[s] = go[s] && (go_agent[s*AW+:AW] == d);
 
         // The destination receives the beat that slice s sent one cycle ago
-        assign beat_from[s] = (go_history_reg[LATENCY][s] && (agent_history_reg[LATENCY][s] == d)) ||
-            (go_history_reg[LATENCY+1][s] && (agent_history_reg[LATENCY+1][s] == d));
+        for (stage = 0; stage < LINE_BEATS; stage = stage + 1) begin : g_beat
+          assign beat_at_age[stage] = go_history_reg[LATENCY+stage][s] &&
+              (agent_history_reg[LATENCY+stage][s] == d);
+        end
+
+        assign beat_from[s] = |beat_at_age;
       end
 
       wire matched = |go_here;
@@ -149,7 +164,7 @@ module hyl_fabric_match_fv #(
           buffered_reg[d]   <= '0;
           uncredited_reg[d] <= DEST_DEPTH;
         end else begin
-          held_reg[d] <= held_reg[d] + m_ddat_credit[d] - {matched, 1'b0};
+          held_reg[d] <= held_reg[d] + m_ddat_credit[d] - (matched ? LINE_BEATS : 0);
           buffered_reg[d] <= buffered_reg[d] + m_ddat_valid[d] - drain[d];
           uncredited_reg[d] <= uncredited_reg[d] - m_ddat_credit[d] + drain[d];
         end
@@ -192,10 +207,10 @@ module hyl_fabric_match_fv #(
         in_flight   = '0;
         line_at_age = {{HISTORY{1'b0}}, matched};
         lines_clash = '0;
-        for (age = 0; age <= LATENCY + 1; age = age + 1) begin
+        for (age = 0; age < HISTORY; age = age + 1) begin
           for (source = 0; source < NS; source = source + 1) begin
             if (go_history_reg[age][source] && (agent_history_reg[age][source] == d)) begin
-              in_flight = in_flight + ((age == LATENCY + 1) ? 1 : 2);
+              in_flight = in_flight + ((age < LATENCY) ? LINE_BEATS : LATENCY + LINE_BEATS - age);
               lines_clash[age+1] = lines_clash[age+1] | line_at_age[age+1];
               line_at_age[age+1] = 1'b1;
             end
@@ -222,7 +237,7 @@ module hyl_fabric_match_fv #(
       always_comb begin
         if (!rst && !PROGRESS) begin
           a_one_slice : assert ((go_here & (go_here - 1'b1)) == '0);
-          a_two_credits : assert (!matched || (held_reg[d] >= 2));
+          a_line_credits : assert (!matched || (held_reg[d] >= LINE_BEATS));
           a_credits_in_range : assert (held_reg[d] <= DEST_DEPTH);
           a_buffer_in_range : assert (buffered_reg[d] <= DEST_DEPTH);
           a_beats_from_one_slice : assert ((beat_from & (beat_from - 1'b1)) == '0);
@@ -243,7 +258,6 @@ module hyl_fabric_match_fv #(
   end
 
   // Helpers: the crossbar's route pipeline matches the history
-  genvar stage;
   generate
     for (s = 0; s < NS; s = s + 1) begin : g_route
       for (stage = 0; stage <= LATENCY; stage = stage + 1) begin : g_stage
@@ -299,9 +313,9 @@ module hyl_fabric_match_fv #(
     end
   endgenerate
 
-  // Helpers: a registered grant names a destination that is free with two
-  // credits and a slice that does not sit out, and each destination grants
-  // one slice at most
+  // Helpers: a registered grant names a destination that is free with a
+  // line's credits and a slice that does not sit out, and each destination
+  // grants one slice at most
   generate
     for (d = 0; d < NA; d = d + 1) begin : g_grant_dest
       logic [NS-1:0] granted;
@@ -314,7 +328,7 @@ module hyl_fabric_match_fv #(
         if (!rst) begin
           h_grant_one_slice : assert ((granted & (granted - 1'b1)) == '0);
           h_grant_dest_ready :
-          assert (!(|granted) || (!dut_match.dest_busy_reg[d] && (held_reg[d] >= 2)));
+          assert (!(|granted) || (!dut_match.dest_busy_reg[d] && (held_reg[d] >= LINE_BEATS)));
         end
       end
     end
@@ -370,13 +384,13 @@ module hyl_fabric_match_fv #(
   wire watched_req = s_ddat_req[watched_slice_reg*NA+watched_dest_reg];
   wire watched_go = go[watched_slice_reg] && (go_agent[watched_slice_reg*AW+:AW] == watched_dest_reg);
 
-  // The destination is short when the match will hold fewer than two of its
+  // The destination is short when the match will hold less than a line's
   // credits in the next cycle, after the line its go takes now. The bound
   // only covers waits without that.
   wire watched_matched = |go_by_dest[watched_dest_reg];
   wire [COUNT_W-1:0] watched_next_credits = held_reg[watched_dest_reg] +
-      m_ddat_credit[watched_dest_reg] - {watched_matched, 1'b0};
-  wire watched_short = watched_next_credits < 2;
+      m_ddat_credit[watched_dest_reg] - (watched_matched ? LINE_BEATS : 0);
+  wire watched_short = watched_next_credits < LINE_BEATS;
 
   // The watched pair's grant is registered and is its slice's only grant
   wire [NA-1:0] watched_grants = dut_match.grant_reg[watched_slice_reg*NA+:NA];

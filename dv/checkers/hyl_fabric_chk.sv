@@ -65,7 +65,8 @@ module hyl_fabric_chk #(
 
     // Top-priority diagonal and registered grants of the read-data match
     input logic [`HYL_NUM_AGENTS-1:0] ddat_diagonal,
-    input logic [`HYL_NUM_SLICES*`HYL_NUM_AGENTS-1:0] ddat_grant
+    input logic [`HYL_NUM_SLICES*`HYL_NUM_AGENTS-1:0] ddat_grant,
+    input logic [`HYL_NUM_AGENTS*DOWN_CREDIT_W-1:0] ddat_credit_count
 );
 
   localparam NA = `HYL_NUM_AGENTS;
@@ -74,6 +75,23 @@ module hyl_fabric_chk #(
   localparam SW = `HYL_SLICE_W;
   localparam int CLASSES = 4;
   localparam int DOWN_CREDIT_MAX = (1 << DOWN_CREDIT_W) - 1;
+
+  // Beats of a line on the data link, from the flit's data field
+  logic [`HYL_DDAT_DATA] ddat_data_field;
+  localparam int LINK_LINE_BEATS = `HYL_LINE_BITS / $bits(ddat_data_field);
+
+  // The match takes one credit per beat, by the constant it is built with
+  initial begin
+    a_line_beats :
+    assert (`HYL_LINE_BEATS == LINK_LINE_BEATS)
+    else
+      $fatal(
+          1,
+          "fabric: %0d beats per line assumed, the link carries %0d",
+          `HYL_LINE_BEATS,
+          LINK_LINE_BEATS
+      );
+  end
 
   function automatic int depth_of(int class_index);
     case (class_index)
@@ -249,6 +267,40 @@ module hyl_fabric_chk #(
       assert property (@(posedge clk) disable iff (rst)
           ddat_credits >= 0 && ddat_credits <= DOWN_CREDIT_MAX)
       else $error("fabric: data credits of agent %0d at %0d", d, ddat_credits);
+
+      // The match's count is the destination's own less the beats of the
+      // lines it matched that have not arrived yet
+      int   owed_beats;
+      logic matched_here;
+
+      always_comb begin
+        matched_here = 1'b0;
+        for (int s = 0; s < NS; s++) begin
+          if (s_ddat_go[s] && s_ddat_go_agent[s*`HYL_AGENT_W+:`HYL_AGENT_W] == d) begin
+            matched_here = 1'b1;
+          end
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (rst) begin
+          owed_beats <= 0;
+        end else begin
+          owed_beats <= owed_beats + (matched_here ? LINK_LINE_BEATS : 0) - int'(m_ddat_valid[d]);
+        end
+      end
+
+      a_ddat_match_credits :
+      assert property (@(posedge clk) disable iff (rst)
+          int'(ddat_credit_count[d*DOWN_CREDIT_W+:DOWN_CREDIT_W]) == ddat_credits - owed_beats)
+      else
+        $error(
+            "fabric: read-data match holds %0d credits of agent %0d, the agent %0d less %0d owed",
+            ddat_credit_count[d*DOWN_CREDIT_W+:DOWN_CREDIT_W],
+            d,
+            ddat_credits,
+            owed_beats
+        );
 
       a_drsp_progress :
       assert property (@(posedge clk) disable iff (rst)
@@ -471,5 +523,6 @@ bind hyl_fabric hyl_fabric_chk #(
     .udat_head_valid(udat_head_valid),
     .udat_head_slice(udat_head_slice),
     .ddat_diagonal(u_match.diagonal_reg),
-    .ddat_grant(u_match.grant_reg)
+    .ddat_grant(u_match.grant_reg),
+    .ddat_credit_count(u_match.credit_reg)
 );

@@ -1,7 +1,7 @@
 `include "hyl_defs.vh"
 
-// Read data is matched by one iSLIP iteration per two-beat line, split over
-// two cycles. The grant arbiters run on the slices' requests and register one
+// Read data is matched by one iSLIP iteration per line, split over two
+// cycles. The grant arbiters run on the slices' requests and register one
 // grant bit per pair, and in the next cycle the accept arbiters pick among the
 // registered grants and register go. A rotating top-priority diagonal bounds
 // the wait: diagonal k pairs slice s with destination (s + k) mod 9 and stays
@@ -19,7 +19,7 @@ module hyl_fabric_match #(
 
   localparam NA = `HYL_NUM_AGENTS;
   localparam NS = `HYL_NUM_SLICES;
-  localparam [CREDIT_W-1:0] LINE_CREDITS = 2;
+  localparam [CREDIT_W-1:0] LINE_CREDITS = `HYL_LINE_BEATS;
 
   // There are more agents than slices, so NA diagonals cover every pair
   localparam NUM_DIAGONALS = NA;
@@ -86,7 +86,7 @@ module hyl_fabric_match #(
 
   // Readiness for the next accept stage. A slice or destination with a live
   // grant is accepted now and sits out the next accept stage, so it is left
-  // out of this grant stage. A destination also needs two credits in the
+  // out of this grant stage. A destination also needs a line's credits in the
   // next cycle, after the line taken in its busy cycle.
   assign slice_free = ~slice_granted;
 
@@ -198,18 +198,13 @@ module hyl_fabric_match #(
     end
   end
 
-  // Two data credits per matched line, taken in the busy cycle, which is the
-  // cycle of the go
+  // One data credit per beat of a matched line, taken in the busy cycle,
+  // which is the cycle of the go
   always @(*) begin
-    credit_next = credit_reg;
     for (dest = 0; dest < NA; dest = dest + 1) begin
-      if (m_ddat_credit[dest] && !dest_busy_reg[dest]) begin
-        credit_next[dest*CREDIT_W+:CREDIT_W] = credit_reg[dest*CREDIT_W+:CREDIT_W] + 1'b1;
-      end else if (!m_ddat_credit[dest] && dest_busy_reg[dest]) begin
-        credit_next[dest*CREDIT_W+:CREDIT_W] = credit_reg[dest*CREDIT_W+:CREDIT_W] - LINE_CREDITS;
-      end else if (m_ddat_credit[dest] && dest_busy_reg[dest]) begin
-        credit_next[dest*CREDIT_W+:CREDIT_W] = credit_reg[dest*CREDIT_W+:CREDIT_W] - 1'b1;
-      end
+      credit_next[dest*CREDIT_W+:CREDIT_W] = credit_reg[dest*CREDIT_W+:CREDIT_W] +
+          {{(CREDIT_W - 1) {1'b0}}, m_ddat_credit[dest]} -
+          (dest_busy_reg[dest] ? LINE_CREDITS : {CREDIT_W{1'b0}});
     end
   end
 

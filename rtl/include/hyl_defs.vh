@@ -46,6 +46,7 @@
 
 // Data
 `define HYL_BEAT_W 256
+`define HYL_LINE_BEATS 2
 `define HYL_LINE_BITS 512
 `define HYL_LINE_BYTES 64
 
