@@ -479,6 +479,7 @@ module hyl_mem_handler_fv #(
       h_hold_no_offer : assert (!(dut.buf_rd_hold_reg && dut.wr_stage_valid_reg));
       h_hold_head : assert (!dut.buf_rd_hold_reg || (dut.buf_rd_hold_index_reg == written_entry));
       h_read_count : assert (dut.rd_count_reg == reads_out_reg + rdata_taken_reg);
+      h_count_within_limit : assert (dut.rd_count_reg <= MAX_READS);
       h_read_stage : assert (reads_out_reg == reads_issued_reg + dut.rd_out_valid_reg);
       h_stage_line :
       assert (!dut.rd_out_valid_reg || (line_read_reg == (dut.rd_out_line_reg == line_reg)));
