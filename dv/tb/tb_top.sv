@@ -2593,6 +2593,7 @@ module tb_top #(
   `include "tb_tests_mut_commit.svh"
   `include "tb_tests_corner.svh"
   `include "tb_tests_gaps.svh"
+  `include "tb_tests_timing.svh"
 
   // Test selection
 
@@ -2731,6 +2732,10 @@ module tb_top #(
       "t_io_ecc_uncorr":       t_io_ecc_uncorr();
       "t_maint_ecc_uncorr":    t_maint_ecc_uncorr();
       "t_maint_events":        t_maint_events();
+      "t_one_tag_bank":        t_one_tag_bank();
+      "t_mask_lock_align":     t_mask_lock_align();
+      "t_retire_reuse":        t_retire_reuse();
+      "t_maint_flush_ackstorm": t_maint_flush_ackstorm();
       default:              $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();
