@@ -3,8 +3,8 @@
 // Senders from the tracker entries toward the fabric and the memory handler:
 // read data through the fabric's match, WbAck, Comp, IoReady and IoDone
 // responses, writeback buffer sends and cancels, and the memory read queue.
-// Each sender picks the lowest entry that asks, as a one-hot vector, and
-// selects the entry's fields with AND-OR muxes.
+// Each sender picks round-robin among the entries that ask, starting above
+// the entry it served last, and selects the entry's fields with AND-OR muxes.
 module hyl_tracker_send #(
     parameter [`HYL_SLICE_W-1:0] SLICE_ID = 0,
     parameter SET_W = `HYL_SET_W,
@@ -91,9 +91,15 @@ module hyl_tracker_send #(
     end
   end
 
+  // Entry each sender served last
+  reg [`HYL_ENTRY_W-1:0] go_last_reg;
+  reg [`HYL_ENTRY_W-1:0] comp_last_reg;
+  reg [`HYL_ENTRY_W-1:0] send_last_reg;
+  reg [`HYL_ENTRY_W-1:0] cancel_last_reg;
+
   // Writeback sends and cancels, one of each per cycle
-  wire [NUM_ENT-1:0] send_first = lowest_of(ent_send_req);
-  wire [NUM_ENT-1:0] cancel_first = lowest_of(ent_cancel_req);
+  wire [NUM_ENT-1:0] send_first = first_after(ent_send_req, send_last_reg);
+  wire [NUM_ENT-1:0] cancel_first = first_after(ent_cancel_req, cancel_last_reg);
   reg [`HYL_WB_W-1:0] send_index;
   reg [`HYL_WB_W-1:0] cancel_index;
   reg [`HYL_LINE_W-1:0] send_own_line;
@@ -125,9 +131,21 @@ module hyl_tracker_send #(
   wire cancel_ack = wb_cancel_valid && !w_wb_drop;
   assign wb_req_ack = (send_first & {NUM_ENT{wb_send_valid}}) | (cancel_first & {NUM_ENT{cancel_ack}});
 
+  always @(posedge clk) begin
+    if (rst) begin
+      send_last_reg   <= {`HYL_ENTRY_W{1'b0}};
+      cancel_last_reg <= {`HYL_ENTRY_W{1'b0}};
+    end else begin
+      if (wb_send_valid) begin
+        send_last_reg <= entry_of(send_first);
+      end
+      if (cancel_ack) begin
+        cancel_last_reg <= entry_of(cancel_first);
+      end
+    end
+  end
+
   // Memory reads in the order they were decided
-  wire read_head_valid;
-  wire [`HYL_ENTRY_W-1:0] read_head;
   wire [5:0] read_fifo_count;
   wire unused_read_fifo = &{1'b0, read_fifo_count};
 
@@ -140,15 +158,13 @@ module hyl_tracker_send #(
       .s_valid(read_push),
       .s_ready(read_room),
       .s_data (read_entry),
-      .m_valid(read_head_valid),
+      .m_valid(rd_valid),
       .m_ready(rd_ready),
-      .m_data (read_head),
+      .m_data (rd_entry),
       .count  (read_fifo_count)
   );
 
-  assign rd_valid = read_head_valid;
-  assign rd_entry = read_head;
-  assign rd_line  = ent_line[read_head*`HYL_LINE_W+:`HYL_LINE_W];
+  assign rd_line = ent_line[rd_entry*`HYL_LINE_W+:`HYL_LINE_W];
 
   // Read data toward the fabric. The match is registered, so a destination's
   // go arrives two cycles after the request. Beat 0 is read from the buffer in
@@ -177,7 +193,9 @@ module hyl_tracker_send #(
           (ent_agent[i*`HYL_AGENT_W+:`HYL_AGENT_W] == m_ddat_go_agent);
     end
   end
-  assign go_first = lowest_of(go_match);
+  // The pick stays combinational from the go, and the round-robin adds an
+  // AND in front of the lowest-bit picks and a 2:1 mux behind them
+  assign go_first = first_after(go_match, go_last_reg);
   wire [`HYL_ENTRY_W-1:0] go_entry = entry_of(go_first);
   assign go_take = m_ddat_go && (|go_match);
 
@@ -186,8 +204,12 @@ module hyl_tracker_send #(
   always @(posedge clk) begin
     if (rst) begin
       beat_valid_reg <= 2'd0;
+      go_last_reg    <= {`HYL_ENTRY_W{1'b0}};
     end else begin
       beat_valid_reg <= {beat_valid_reg[0], go_take};
+      if (go_take) begin
+        go_last_reg <= go_entry;
+      end
     end
     beat_entry_reg[0] <= go_entry;
     beat_entry_reg[1] <= beat_entry_reg[0];
@@ -214,19 +236,14 @@ module hyl_tracker_send #(
     ent_txid[flit_entry*`HYL_TXID_W+:`HYL_TXID_W]
   };
 
-  // Responses: WbAck after a slot's commit, Comp for a granted Upgrade
+  // Responses: WbAck after a slot's commit, lowest core first, and Comp for
+  // a granted Upgrade
   reg [`HYL_NUM_CORES-1:0] wback_reg;
   reg [`HYL_NUM_CORES-1:0] wback_next;
-  reg [`HYL_CORE_W-1:0] wback_core;
-  always @(*) begin
-    wback_core = {`HYL_CORE_W{1'b0}};
-    for (i = `HYL_NUM_CORES - 1; i >= 0; i = i - 1) begin
-      if (wback_reg[i]) begin
-        wback_core = i[`HYL_CORE_W-1:0];
-      end
-    end
-  end
-  wire [NUM_ENT-1:0] comp_first = lowest_of(ent_comp_pend);
+  wire [NUM_ENT-1:0] wback_first = lowest_of({{(NUM_ENT - `HYL_NUM_CORES) {1'b0}}, wback_reg});
+  wire [`HYL_ENTRY_W-1:0] wback_entry = entry_of(wback_first);
+  wire unused_wback_high = &{1'b0, wback_first[NUM_ENT-1:`HYL_NUM_CORES]};
+  wire [NUM_ENT-1:0] comp_first = first_after(ent_comp_pend, comp_last_reg);
   wire [`HYL_ENTRY_W-1:0] comp_entry = entry_of(comp_first);
   wire wback_any = |wback_reg;
   wire comp_any = |ent_comp_pend;
@@ -237,7 +254,7 @@ module hyl_tracker_send #(
   reg [`HYL_ENTRY_W-1:0] drsp_held_index_reg;
   wire drsp_wback = drsp_held_reg ? drsp_held_wback_reg : wback_any;
   wire [`HYL_ENTRY_W-1:0] drsp_index = drsp_held_reg ? drsp_held_index_reg :
-      (wback_any ? {2'b00, wback_core} : comp_entry);
+      (wback_any ? wback_entry : comp_entry);
   assign m_drsp_valid = drsp_held_reg || wback_any || comp_any;
 
   // Entry of a Comp, IoReady or IoDone
@@ -297,9 +314,13 @@ module hyl_tracker_send #(
 
   always @(posedge clk) begin
     if (rst) begin
-      wback_reg <= {`HYL_NUM_CORES{1'b0}};
+      wback_reg     <= {`HYL_NUM_CORES{1'b0}};
+      comp_last_reg <= {`HYL_ENTRY_W{1'b0}};
     end else begin
       wback_reg <= wback_next;
+      if (drsp_send && !drsp_wback) begin
+        comp_last_reg <= drsp_index;
+      end
     end
   end
 
