@@ -364,9 +364,9 @@ bind hyl_tracker hyl_tracker_chk #(
     .w_final_reason (w_final_reason),
     .w_set          (w_set),
     .w_valid        (w_valid),
-    .w_member       (w_member),
-    .w_old_reason   (w_old_reason),
-    .w_held         (w_held),
+    .w_member       (w_member_reg),
+    .w_old_reason   (w_old_reason_reg),
+    .w_held         (w_held_reg),
     .w_snpq_head    (w_snpq_head),
     .w_snpq_moved   (w_snpq_second_reg && snpq_leave_reg),
     .e_queue_head   (e_queue_head)

@@ -95,16 +95,15 @@ module hyl_tracker #(
     input  wire [   `HYL_WB_W-1:0] vw_index,
 
     // Tag pipeline
-    output wire [              39:0] req_want,
-    input  wire [              39:0] arb_grant,
-    output wire [          2*40-1:0] req_class,
-    output wire [`HYL_DUSE_W*40-1:0] req_duse,
-    output wire [`HYL_PASS_W*40-1:0] req_kind,
-    output wire [`HYL_LINE_W*40-1:0] req_line,
-    output wire [              39:0] req_set_member,
-    output wire [      SET_W*40-1:0] req_set_next,
-    output wire [              31:0] ent_holds,
-    output wire [ `HYL_WAY_W*32-1:0] ent_way,
+    output wire [              `HYL_ENTRIES+`HYL_NUM_CORES-1:0] req_want,
+    input  wire [              `HYL_ENTRIES+`HYL_NUM_CORES-1:0] arb_grant,
+    output wire [          2*(`HYL_ENTRIES+`HYL_NUM_CORES)-1:0] req_class,
+    output wire [`HYL_DUSE_W*(`HYL_ENTRIES+`HYL_NUM_CORES)-1:0] req_duse,
+    output wire [`HYL_PASS_W*(`HYL_ENTRIES+`HYL_NUM_CORES)-1:0] req_kind,
+    output wire [`HYL_LINE_W*(`HYL_ENTRIES+`HYL_NUM_CORES)-1:0] req_line,
+    output wire [              `HYL_ENTRIES+`HYL_NUM_CORES-1:0] req_set_member,
+    output wire [                             `HYL_ENTRIES-1:0] ent_holds,
+    output wire [                  `HYL_WAY_W*`HYL_ENTRIES-1:0] ent_way,
 
     input wire [    SET_W-1:0] d_set,
     input wire [`HYL_ID_W-1:0] d_id,
@@ -181,6 +180,7 @@ module hyl_tracker #(
   localparam NUM_ENT = `HYL_ENTRIES;
   localparam NUM_ALL = `HYL_ENTRIES + `HYL_NUM_CORES;
   localparam NUM_IDS = 1 << `HYL_ID_W;
+  localparam CORE_PAD = `HYL_ENTRIES - `HYL_NUM_CORES;
 
   integer i;
   genvar g;
@@ -246,21 +246,9 @@ module hyl_tracker #(
 
   // Request allocation. The lowest free entry is also kept one-hot, so the
   // late request valid meets a single gate in front of each entry.
-  reg [`HYL_ENTRY_W-1:0] free_index;
-  reg [NUM_ENT-1:0] free_first;
-  reg free_any;
-  always @(*) begin
-    free_index = {`HYL_ENTRY_W{1'b0}};
-    free_first = {NUM_ENT{1'b0}};
-    free_any   = 1'b0;
-    for (i = 0; i < NUM_ENT; i = i + 1) begin
-      if (!e_valid[i] && !free_any) begin
-        free_index    = i[`HYL_ENTRY_W-1:0];
-        free_first[i] = 1'b1;
-        free_any      = 1'b1;
-      end
-    end
-  end
+  wire [NUM_ENT-1:0] free_first = lowest_of(~e_valid[NUM_ENT-1:0]);
+  wire [`HYL_ENTRY_W-1:0] free_index = entry_of(free_first);
+  wire free_any = !(&e_valid[NUM_ENT-1:0]);
 
   // Evictions take their core's slot, in the same cycle as a request if need
   // be. The hook reports one allocation per cycle, so a slot taken beside a
@@ -278,17 +266,12 @@ module hyl_tracker #(
   wire [`HYL_ENTRY_W-1:0] io_end_entry = ursp_body[`HYL_URSP_ENTRY];
   wire io_end_cancel = ursp_op == `HYL_URSP_IO_CANCEL;
 
+  // Slot picks run on the entry-wide one-hot helpers. The core number is
+  // zero-extended, so the encoded index is also the low bits of the slot id.
   reg [`HYL_NUM_CORES-1:0] alloc_late_reg;
   reg [`HYL_NUM_CORES-1:0] alloc_late_next;
-  reg [`HYL_CORE_W-1:0] alloc_late_core;
-  always @(*) begin
-    alloc_late_core = {`HYL_CORE_W{1'b0}};
-    for (i = `HYL_NUM_CORES - 1; i >= 0; i = i - 1) begin
-      if (alloc_late_reg[i]) begin
-        alloc_late_core = i[`HYL_CORE_W-1:0];
-      end
-    end
-  end
+  wire [NUM_ENT-1:0] alloc_late_first = lowest_of({{CORE_PAD{1'b0}}, alloc_late_reg});
+  wire [`HYL_ENTRY_W-1:0] alloc_late_index = entry_of(alloc_late_first);
   wire alloc_late_any = |alloc_late_reg;
 
   // Requests go first, but not past a report that has already waited a cycle.
@@ -297,8 +280,7 @@ module hyl_tracker #(
   // walker keeps at most four entries, so the fabric is never shut out.
   // Set while a report has been pending for two cycles
   reg  alloc_aged_reg;
-  wire alloc_aged = alloc_aged_reg;
-  wire alloc_open = init_done && free_any && !alloc_aged;
+  wire alloc_open = init_done && free_any && !alloc_aged_reg;
   assign s_req_ready   = alloc_open && !s_maint_valid;
   assign s_maint_ready = alloc_open;
   wire req_alloc = s_req_valid && s_req_ready;
@@ -318,7 +300,7 @@ module hyl_tracker #(
   always @(*) begin
     alloc_late_next = alloc_late_reg;
     if (late_report) begin
-      alloc_late_next[alloc_late_core] = 1'b0;
+      alloc_late_next[alloc_late_index[`HYL_CORE_W-1:0]] = 1'b0;
     end
     if (ursp_alloc && !slot_report_now) begin
       alloc_late_next[ursp_core] = 1'b1;
@@ -337,7 +319,7 @@ module hyl_tracker #(
 
   assign alloc_valid = entry_alloc || alloc_late_any || ursp_alloc;
   assign alloc_entry = entry_alloc ? {1'b0, free_index} :
-      alloc_late_any ? {1'b1, 2'b00, alloc_late_core} : ursp_slot;
+      alloc_late_any ? {1'b1, alloc_late_index} : ursp_slot;
 
   // Snoop responses and CompAck. A slot is freed when the hook reports its
   // retirement, which waits for a cycle without a CompAck, and a slot that
@@ -349,20 +331,12 @@ module hyl_tracker #(
 
   reg [`HYL_NUM_CORES-1:0] free_late_reg;
   reg [`HYL_NUM_CORES-1:0] free_late_next;
-  reg [`HYL_CORE_W-1:0] free_late_core;
-  always @(*) begin
-    free_late_core = {`HYL_CORE_W{1'b0}};
-    for (i = `HYL_NUM_CORES - 1; i >= 0; i = i - 1) begin
-      if (free_late_reg[i]) begin
-        free_late_core = i[`HYL_CORE_W-1:0];
-      end
-    end
-  end
+  wire [NUM_ENT-1:0] free_late_first = lowest_of({{CORE_PAD{1'b0}}, free_late_reg});
+  wire [`HYL_ENTRY_W-1:0] free_late_index = entry_of(free_late_first);
   wire free_late_any = |free_late_reg;
 
   reg  free_aged_reg;
-  wire free_aged = free_aged_reg;
-  wire ack_ok = !e_ack_block[srsp_id] && !free_aged && !io_aged_reg;
+  wire ack_ok = !e_ack_block[srsp_id] && !free_aged_reg && !io_aged_reg;
   assign s_srsp_ready = !srsp_comp_ack || ack_ok;
   wire srsp_accept = s_srsp_valid && s_srsp_ready;
   wire comp_ack_take = srsp_accept && srsp_comp_ack;
@@ -371,12 +345,12 @@ module hyl_tracker #(
   wire late_free = free_late_any && !comp_ack_take;
   wire slot_release_now = slot_commit && !comp_ack_take && !free_late_any;
   wire slot_retire = late_free || slot_release_now;
-  wire [`HYL_ID_W-1:0] slot_retire_id = late_free ? {1'b1, 2'b00, free_late_core} : commit_id;
+  wire [`HYL_ID_W-1:0] slot_retire_id = late_free ? {1'b1, free_late_index} : commit_id;
 
   always @(*) begin
     free_late_next = free_late_reg;
     if (late_free) begin
-      free_late_next[free_late_core] = 1'b0;
+      free_late_next[free_late_index[`HYL_CORE_W-1:0]] = 1'b0;
     end
     if (slot_commit && !slot_release_now) begin
       free_late_next[commit_id[`HYL_CORE_W-1:0]] = 1'b1;
@@ -396,8 +370,7 @@ module hyl_tracker #(
   // An I/O write retires after its IoDone, and a maintenance entry after its
   // commit, in a cycle without another retirement. One that has waited a
   // cycle holds CompAcks back.
-  wire [NUM_ENT-1:0] maint_retire_req = e_retire_req[NUM_ENT-1:0];
-  wire [NUM_ENT-1:0] late_retire_want = e_io_retire_want[NUM_ENT-1:0] | maint_retire_req;
+  wire [NUM_ENT-1:0] late_retire_want = e_io_retire_want[NUM_ENT-1:0] | e_retire_req[NUM_ENT-1:0];
   wire unused_slot_retire = &{
     1'b0, e_io_retire_want[NUM_ALL-1:NUM_ENT], e_retire_req[NUM_ALL-1:NUM_ENT]
   };
@@ -405,7 +378,7 @@ module hyl_tracker #(
   wire io_retire_any = |late_retire_want;
   wire io_retire = io_retire_any && !comp_ack_take && !slot_retire;
   wire [`HYL_ID_W-1:0] io_retire_id = {1'b0, entry_of(late_retire_first)};
-  assign m_maint_retire = io_retire && |(late_retire_first & maint_retire_req);
+  assign m_maint_retire = io_retire && |(late_retire_first & e_retire_req[NUM_ENT-1:0]);
 
   always @(posedge clk) begin
     if (rst) begin
@@ -416,18 +389,10 @@ module hyl_tracker #(
   end
 
   assign retire_valid = comp_ack_take || slot_retire || io_retire;
-  assign retire_entry = slot_retire ? slot_retire_id : io_retire ? io_retire_id :
-      {1'b0, srsp_entry};
+  assign retire_entry = slot_retire ? slot_retire_id : io_retire ? io_retire_id : srsp_id;
 
   // Retirements of this cycle, one bit per id
   reg [NUM_IDS-1:0] retire_hot;
-  reg [`HYL_NUM_CORES-1:0] free_late_first;
-  always @(*) begin
-    for (i = 0; i < `HYL_NUM_CORES; i = i + 1) begin
-      free_late_first[i] = free_late_reg[i] &&
-          ((free_late_reg & ~({`HYL_NUM_CORES{1'b1}} << i)) == {`HYL_NUM_CORES{1'b0}});
-    end
-  end
   always @(*) begin
     retire_hot = {NUM_IDS{1'b0}};
     for (i = 0; i < NUM_ENT; i = i + 1) begin
@@ -439,6 +404,9 @@ module hyl_tracker #(
           (slot_release_now && (commit_id[`HYL_CORE_W-1:0] == i[`HYL_CORE_W-1:0]));
     end
   end
+  wire unused_late_high = &{
+    1'b0, free_late_first[NUM_ENT-1:`HYL_NUM_CORES], alloc_late_first[NUM_ENT-1:`HYL_NUM_CORES]
+  };
 
   // Wake event of a retiring way holder
   reg io_retire_holds;
@@ -609,19 +577,16 @@ module hyl_tracker #(
   end
 
   // Write-stage checks against the writeback buffer and the snoop queue
-  wire [`HYL_WAIT_W-1:0] w_old_reason = w_old_reason_reg;
-  wire w_member = w_member_reg;
   wire wb_waiters = wb_count != {`HYL_POS_W{1'b0}};
   wire snpq_waiters = snpq_count != {`HYL_POS_W{1'b0}};
   // Writeback buffer entries go to waiters strictly in age order. The head
   // waiter takes its entry while parked and passes again holding it, so the
   // queue drains as fast as entries come free. A pass that ends up not
   // needing the entry it holds gives it back at once.
-  wire w_held = w_held_reg;
   wire w_snpq_head = w_snpq_head_reg || (w_snpq_second_reg && snpq_leave_reg);
   // A writeback slot's claim also needs the victim writer, which serves one
   // victim at a time
-  wire wb_ok = w_held ||
+  wire wb_ok = w_held_reg ||
       ((pool_count_reg != 2'd0) && !wb_waiters && (vw_idle || !w_id[`HYL_ID_W-1]));
   wire snpq_ok = snpq_avail && (!snpq_waiters || w_snpq_head);
   wire hold_wb = w_need_wb && !wb_ok;
@@ -633,8 +598,8 @@ module hyl_tracker #(
       w_reason;
   wire w_final_retry = !w_hold && w_retry;
   wire w_go = w_valid && !w_hold;
-  wire pool_take = w_go && w_need_wb && !w_held;
-  wire w_wb_drop = w_valid && w_held && !(w_go && w_need_wb);
+  wire pool_take = w_go && w_need_wb && !w_held_reg;
+  wire w_wb_drop = w_valid && w_held_reg && !(w_go && w_need_wb);
   assign snpq_take = w_go && w_need_snpq;
   assign w_parked = w_valid && (w_final_act == `HYL_ACT_PARK);
 
@@ -647,8 +612,8 @@ module hyl_tracker #(
   // The parked head of the writeback buffer queue takes an entry, except in a
   // cycle in which a pass leaves a queue. A slot at the head waits until the
   // victim writer is free, and the writer keeps the entry for the slot.
-  wire w_leave = w_valid && w_member &&
-      ((w_final_act != `HYL_ACT_PARK) || (w_final_reason != w_old_reason));
+  wire w_leave = w_valid && w_member_reg &&
+      ((w_final_act != `HYL_ACT_PARK) || (w_final_reason != w_old_reason_reg));
   wire slot_direct_want = |e_direct_want[NUM_ALL-1:NUM_ENT];
   wire direct_take = ((|e_direct_want[NUM_ENT-1:0]) || (slot_direct_want && vw_idle)) &&
       (pool_count_reg != 2'd0) && !pool_take && !w_leave;
@@ -659,11 +624,11 @@ module hyl_tracker #(
   // pass on that set can be in the pipeline meanwhile, and the wait states
   // change only by passes. The pass's own entry needs no exclusion, since it
   // is counted only when it stays in that queue and keeps its position.
-  wire w_joins = w_parked && (!w_member || (w_final_reason != w_old_reason));
+  wire w_joins = w_parked && (!w_member_reg || (w_final_reason != w_old_reason_reg));
   assign wb_join = w_joins && (w_final_reason == `HYL_WAIT_WB);
-  assign wb_leave = (w_leave && (w_old_reason == `HYL_WAIT_WB)) || direct_take;
+  assign wb_leave = (w_leave && (w_old_reason_reg == `HYL_WAIT_WB)) || direct_take;
   assign snpq_join = w_joins && (w_final_reason == `HYL_WAIT_SNPQ);
-  assign snpq_leave = w_leave && (w_old_reason == `HYL_WAIT_SNPQ);
+  assign snpq_leave = w_leave && (w_old_reason_reg == `HYL_WAIT_SNPQ);
 
   // The entry that takes a writeback buffer entry directly is the head of
   // the writeback queue and leaves it in this cycle
@@ -675,8 +640,7 @@ module hyl_tracker #(
   wire [`HYL_POS_W-1:0] join_pos = join_wb ? (direct_take ? wb_stay_count : wb_count) :
       hold_snpq ? snpq_count : own_count;
   wire leave_valid = w_leave || direct_take;
-  wire [`HYL_WAIT_W-1:0] leave_reason = direct_take ? `HYL_WAIT_WB : w_old_reason;
-  wire [SET_W-1:0] leave_set = w_set;
+  wire [`HYL_WAIT_W-1:0] leave_reason = direct_take ? `HYL_WAIT_WB : w_old_reason_reg;
 
   always @(*) begin
     pool_count_next    = pool_count_reg;
@@ -818,7 +782,6 @@ module hyl_tracker #(
       commit_presence_in;
 
   // Entries and slots
-  wire [`HYL_ID_W-1:0] join_pred = tail_id;
   wire [NUM_ALL-1:0] slot_hold = {alloc_late_reg, {NUM_ENT{1'b0}}};
   wire [NUM_ALL-1:0] entry_want;
   wire [2*NUM_ALL-1:0] entry_class;
@@ -892,7 +855,7 @@ module hyl_tracker #(
       wire mine_udat = !IS_WB && !udat_is_wb && (udat_entry == ID[`HYL_ENTRY_W-1:0]);
       // The entry's own blocking bit stands in for the indexed one
       wire comp_ack_mine = s_srsp_valid && srsp_comp_ack && mine_srsp && !e_ack_block[g] &&
-          !free_aged && !io_aged_reg;
+          !free_aged_reg && !io_aged_reg;
       wire entry_wb_reserved;
       wire vread_here = !IS_WB && da_done_valid && (da_done_slot[`HYL_SLOT_W-1-:3] == 3'b101) &&
           e_wb_reserved[g] && (e_wb_index[g] == da_done_slot[`HYL_WB_W-1:0]) && e_victim_phase[g];
@@ -918,7 +881,7 @@ module hyl_tracker #(
           .arrival_pred(arrival_pred),
           .join_valid(s1_first && (s1_id == ID)),
           .join_head(join_head),
-          .join_pred(join_pred),
+          .join_pred(tail_id),
           .untail((s1_first && tail_found && !tail_retires && tail_match[g]) ||
               (arrival_untail && arrival_match[g]) ||
               (entry_alloc && arrival_behind_s1 && (s1_id == ID))),
@@ -946,7 +909,7 @@ module hyl_tracker #(
           .v_snp_count(v_snp_count),
           .leave_valid(leave_valid),
           .leave_reason(leave_reason),
-          .leave_set(leave_set),
+          .leave_set(w_set),
           .rel_valid(rel_valid),
           .rel_set(rel_set),
           .mask_update(mask_update),
@@ -1017,8 +980,6 @@ module hyl_tracker #(
       assign req_want[g] = entry_want[g] && !slot_hold[g];
       assign req_class[g*2+:2] = senior[g] ? 2'd3 : entry_class[g*2+:2];
       assign req_line[g*`HYL_LINE_W+:`HYL_LINE_W] = e_line[g];
-      assign req_set_next[g*SET_W+:SET_W] = alloc_here ? alloc_line[SET_W-1:0] :
-          e_line[g][SET_W-1:0];
       assign req_set_member[g] = e_member[g] && (e_reason[g] == `HYL_WAIT_SET);
       assign all_line[g*`HYL_LINE_W+:`HYL_LINE_W] = e_line[g];
       assign all_reason[g*`HYL_WAIT_W+:`HYL_WAIT_W] = e_reason[g];
