@@ -53,6 +53,11 @@ module hyl_tracker_chk #(
     input logic                                comp_ack_take,
     input logic                                slot_retire,
     input logic                                io_retire,
+    input logic [                 NUM_ENT-1:0] retire_want,
+    input logic [                 NUM_ENT-1:0] pick_retire,
+    input logic                                pick_valid_reg,
+    input logic [            `HYL_ENTRY_W-1:0] pick_entry_reg,
+    input logic                                io_aged_reg,
     input logic                                w_home_write,
     input logic [               `HYL_ID_W-1:0] w_id,
     input logic [                 NUM_IDS-1:0] e_wb_reserved,
@@ -265,6 +270,72 @@ module hyl_tracker_chk #(
   assert property (@(posedge clk) disable iff (rst) retire_valid |-> e_valid[retire_entry])
   else $error("hyl_tracker: entry %0d retired while free", retire_entry);
 
+  // I/O and maintenance retirement through the registered pick
+  logic pick_one;
+  logic pick_wanted;
+  assign pick_one = $onehot0(pick_retire) && (io_retire == (|pick_retire));
+  assign pick_wanted = retire_want[pick_entry_reg];
+
+  logic [`HYL_ENTRY_W-1:0] last_retired;
+
+  always_ff @(posedge clk) begin
+    last_retired <= pick_entry_reg;
+  end
+
+  a_pick_retire_one :
+  assert property (@(posedge clk) disable iff (rst) pick_one)
+  else $error("hyl_tracker: pick retirement vector %h with io_retire %0d", pick_retire, io_retire);
+
+  a_pick_retire_wants :
+  assert property (@(posedge clk) disable iff (rst)
+      io_retire |-> pick_wanted && ((pick_retire & ~retire_want) == '0))
+  else $error("hyl_tracker: entry %0d retired through the pick without wanting to", pick_entry_reg);
+
+  a_pick_not_free :
+  assert property (@(posedge clk) disable iff (rst) io_retire |-> e_valid[{1'b0, pick_entry_reg}])
+  else $error("hyl_tracker: the pick retired free entry %0d", pick_entry_reg);
+
+  // A held pick never goes stale, and the entry it retired wants nothing in
+  // the next cycle, so the next pick has no older entry to skip
+  a_pick_live :
+  assert property (@(posedge clk) disable iff (rst) pick_valid_reg |-> pick_wanted)
+  else $error("hyl_tracker: the pick holds entry %0d, which wants nothing", pick_entry_reg);
+
+  a_retired_wants_nothing :
+  assert property (@(posedge clk) disable iff (rst) io_retire |=> !retire_want[last_retired])
+  else $error("hyl_tracker: entry %0d still wants to retire after it retired", last_retired);
+
+  a_pick_patience :
+  assert property (@(posedge clk) disable iff (rst) io_aged_reg |-> io_retire)
+  else $error("hyl_tracker: the pick of entry %0d waited a second cycle", pick_entry_reg);
+
+  // Each pick retires within two cycles and the picks go round-robin, so an
+  // entry waits for at most NUM_ENT - 1 others and the cycle of its own load
+  localparam int RETIRE_BOUND = 2 * NUM_ENT + 1;
+  logic [7:0] retire_wait[NUM_ENT];
+  logic retire_late;
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < NUM_ENT; i++) begin
+      if (rst || !retire_want[i] || pick_retire[i]) retire_wait[i] <= '0;
+      else if (retire_wait[i] != '1) retire_wait[i] <= retire_wait[i] + 1'b1;
+    end
+  end
+
+  always_comb begin
+    retire_late = 1'b0;
+    for (int i = 0; i < NUM_ENT; i++) begin
+      if (retire_want[i] && (int'(retire_wait[i]) > RETIRE_BOUND)) retire_late = 1'b1;
+    end
+  end
+
+  a_retire_bound :
+  assert property (@(posedge clk) disable iff (rst) !retire_late)
+  else $error("hyl_tracker: an entry waited more than %0d cycles to retire", RETIRE_BOUND);
+
+  c_pick_waits :
+  cover property (@(posedge clk) disable iff (rst) io_aged_reg);
+
   // Snoop responses
   a_snoop_count :
   assert property (@(posedge clk) disable iff (rst)
@@ -348,6 +419,11 @@ bind hyl_tracker hyl_tracker_chk #(
     .comp_ack_take  (comp_ack_take),
     .slot_retire    (slot_retire),
     .io_retire      (io_retire),
+    .retire_want    (late_retire_want),
+    .pick_retire    (pick_retire),
+    .pick_valid_reg (pick_valid_reg),
+    .pick_entry_reg (pick_entry_reg),
+    .io_aged_reg    (io_aged_reg),
     .w_home_write   (w_home_write),
     .w_id           (w_id),
     .e_wb_reserved  (e_wb_reserved),

@@ -342,8 +342,11 @@ module hyl_tracker #(
   wire comp_ack_take = srsp_accept && srsp_comp_ack;
   wire snp_resp_take = srsp_accept && !srsp_comp_ack;
 
-  wire late_free = free_late_any && !comp_ack_take;
-  wire slot_release_now = slot_commit && !comp_ack_take && !free_late_any;
+  // A retirement pick that has waited also goes ahead of the slots, whose
+  // release then waits in free_late_reg. Without this a run of slot commits
+  // could hold the pick back for as long as it lasts.
+  wire late_free = free_late_any && !comp_ack_take && !io_aged_reg;
+  wire slot_release_now = slot_commit && !comp_ack_take && !free_late_any && !io_aged_reg;
   wire slot_retire = late_free || slot_release_now;
   wire [`HYL_ID_W-1:0] slot_retire_id = late_free ? {1'b1, free_late_index} : commit_id;
 
@@ -367,37 +370,61 @@ module hyl_tracker #(
     end
   end
 
-  // An I/O write retires after its IoDone, and a maintenance entry after its
-  // commit, in a cycle without another retirement. One that has waited a
-  // cycle holds CompAcks back.
+  // I/O and maintenance retirement. An I/O write retires after its IoDone and
+  // a maintenance entry after its commit, in a cycle without a CompAck or a
+  // slot retirement. We pick the entry a cycle ahead into pick_entry_reg,
+  // round-robin from the entries' own state, so the retirement and its wake
+  // event come from a decode of that register.
   wire [NUM_ENT-1:0] late_retire_want = e_io_retire_want[NUM_ENT-1:0] | e_retire_req[NUM_ENT-1:0];
   wire unused_slot_retire = &{
     1'b0, e_io_retire_want[NUM_ALL-1:NUM_ENT], e_retire_req[NUM_ALL-1:NUM_ENT]
   };
-  wire [NUM_ENT-1:0] late_retire_first = lowest_of(late_retire_want);
-  wire io_retire_any = |late_retire_want;
-  wire io_retire = io_retire_any && !comp_ack_take && !slot_retire;
-  wire [`HYL_ID_W-1:0] io_retire_id = {1'b0, entry_of(late_retire_first)};
-  assign m_maint_retire = io_retire && |(late_retire_first & e_retire_req[NUM_ENT-1:0]);
+  reg pick_valid_reg;
+  reg [`HYL_ENTRY_W-1:0] pick_entry_reg;
+  wire [`HYL_ID_W-1:0] pick_id = {1'b0, pick_entry_reg};
+  wire [NUM_ENT-1:0] pick_hot = {{(NUM_ENT - 1) {1'b0}}, pick_valid_reg} << pick_entry_reg;
 
+  // The register may name an entry whose state has moved on, so the entry
+  // retires only while it still wants to. The check is made once through the
+  // mux and again by each entry on its own want.
+  wire pick_wants = pick_valid_reg && late_retire_want[pick_entry_reg];
+  wire io_retire = pick_wants && !comp_ack_take && !slot_retire;
+  wire [NUM_ENT-1:0] pick_retire = pick_hot & late_retire_want & {NUM_ENT{io_retire}};
+  assign m_maint_retire = |(pick_retire & e_retire_req[NUM_ENT-1:0]);
+
+  // Next pick. The held entry is left out, because it either retires in this
+  // cycle or stays held, and a free entry wants nothing, so the register
+  // never names an entry in the cycle after it retired. A held pick that
+  // stopped wanting is dropped rather than held.
+  wire pick_keep = pick_wants && !io_retire;
+  wire [NUM_ENT-1:0] next_want = late_retire_want & ~pick_hot;
+  wire [NUM_ENT-1:0] next_hot = first_after(next_want, pick_entry_reg);
+
+  // A pick that has waited a cycle retires in the next, ahead of CompAck and
+  // the slots
   always @(posedge clk) begin
     if (rst) begin
-      io_aged_reg <= 1'b0;
+      pick_valid_reg <= 1'b0;
+      pick_entry_reg <= {`HYL_ENTRY_W{1'b0}};
+      io_aged_reg    <= 1'b0;
     end else begin
-      io_aged_reg <= io_retire_any && !io_retire;
+      pick_valid_reg <= pick_keep || (|next_want);
+      if (!pick_keep && (|next_want)) begin
+        pick_entry_reg <= entry_of(next_hot);
+      end
+      io_aged_reg <= pick_keep;
     end
   end
 
   assign retire_valid = comp_ack_take || slot_retire || io_retire;
-  assign retire_entry = slot_retire ? slot_retire_id : io_retire ? io_retire_id : srsp_id;
+  assign retire_entry = slot_retire ? slot_retire_id : io_retire ? pick_id : srsp_id;
 
   // Retirements of this cycle, one bit per id
   reg [NUM_IDS-1:0] retire_hot;
   always @(*) begin
     retire_hot = {NUM_IDS{1'b0}};
     for (i = 0; i < NUM_ENT; i = i + 1) begin
-      retire_hot[i] = (comp_ack_take && (srsp_entry == i[`HYL_ENTRY_W-1:0])) ||
-          (io_retire && late_retire_first[i]);
+      retire_hot[i] = (comp_ack_take && (srsp_entry == i[`HYL_ENTRY_W-1:0])) || pick_retire[i];
     end
     for (i = 0; i < `HYL_NUM_CORES; i = i + 1) begin
       retire_hot[NUM_ENT+i] = late_free ? free_late_first[i] :
@@ -409,20 +436,8 @@ module hyl_tracker #(
   };
 
   // Wake event of a retiring way holder
-  reg io_retire_holds;
-  reg [SET_W-1:0] io_retire_set;
-  always @(*) begin
-    io_retire_holds = 1'b0;
-    io_retire_set   = {SET_W{1'b0}};
-    for (i = 0; i < NUM_ENT; i = i + 1) begin
-      if (late_retire_first[i]) begin
-        io_retire_holds = io_retire_holds | e_holds[i];
-        io_retire_set   = io_retire_set | e_line[i][SET_W-1:0];
-      end
-    end
-  end
-  assign rel_valid = (comp_ack_take && e_holds[srsp_id]) || (io_retire && io_retire_holds);
-  assign rel_set   = io_retire ? io_retire_set : e_line[srsp_id][SET_W-1:0];
+  assign rel_valid = (comp_ack_take && e_holds[srsp_id]) || (io_retire && e_holds[pick_id]);
+  assign rel_set   = io_retire ? e_line[pick_id][SET_W-1:0] : e_line[srsp_id][SET_W-1:0];
 
   // Upstream data: writebacks into the core's incoming slot, snoop data into
   // the entry's slot, or into its writeback buffer entry for a victim
@@ -934,7 +949,7 @@ module hyl_tracker #(
           .slot_done(IS_WB && retire_hot[g]),
           .io_end_take(!IS_WB && io_end_take && (io_end_entry == ID[`HYL_ENTRY_W-1:0])),
           .io_cancel(io_end_cancel),
-          .io_retire(!IS_WB && io_retire && late_retire_first[g%NUM_ENT]),
+          .io_retire(!IS_WB && pick_retire[g%NUM_ENT]),
           .valid(e_valid[g]),
           .line(e_line[g]),
           .agent(e_agent[g]),
