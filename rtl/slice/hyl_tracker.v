@@ -719,6 +719,17 @@ module hyl_tracker #(
     e_ddat_ready[NUM_ALL-1:NUM_ENT]
   };
 
+  // Entry whose read data the last write stage made ready. The victim stage
+  // holds the write stage's ID of the cycle before, so it needs one flop.
+  reg deliver_last_reg;
+  always @(posedge clk) begin
+    if (rst) begin
+      deliver_last_reg <= 1'b0;
+    end else begin
+      deliver_last_reg <= w_valid && w_deliver && !w_id[`HYL_ID_W-1];
+    end
+  end
+
   hyl_tracker_send #(
       .SLICE_ID(SLICE_ID),
       .SET_W   (SET_W),
@@ -740,6 +751,8 @@ module hyl_tracker #(
       .arr_beat0        (arr_beat0),
       .arr_entry        (arr_entry),
       .write_in_3       (write_in_3),
+      .deliver_last     (deliver_last_reg),
+      .deliver_entry    (v_id[`HYL_ENTRY_W-1:0]),
       .m_ddat_req       (m_ddat_req),
       .m_ddat_go        (m_ddat_go),
       .m_ddat_go_agent  (m_ddat_go_agent),

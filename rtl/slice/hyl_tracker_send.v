@@ -30,6 +30,8 @@ module hyl_tracker_send #(
     input  wire                       arr_beat0,
     input  wire [   `HYL_ENTRY_W-1:0] arr_entry,
     input  wire                       write_in_3,
+    input  wire                       deliver_last,
+    input  wire [   `HYL_ENTRY_W-1:0] deliver_entry,
     output wire [`HYL_NUM_AGENTS-1:0] m_ddat_req,
     input  wire                       m_ddat_go,
     input  wire [   `HYL_AGENT_W-1:0] m_ddat_go_agent,
@@ -186,11 +188,16 @@ module hyl_tracker_send #(
   end
   assign m_ddat_req = write_in_3 ? {`HYL_NUM_AGENTS{1'b0}} : ddat_want;
 
+  // An entry made ready by its grant pass's write stage lets a go in the
+  // next cycle pass to another entry of the same destination. That go was
+  // asked for before our entry was ready, and taking it would send beat 0
+  // in the cycle ahead of the commit, which trails the write stage by four.
   reg [NUM_ENT-1:0] go_match;
   always @(*) begin
     for (i = 0; i < NUM_ENT; i = i + 1) begin
       go_match[i] = ent_ddat_ready[i] &&
-          (ent_agent[i*`HYL_AGENT_W+:`HYL_AGENT_W] == m_ddat_go_agent);
+          (ent_agent[i*`HYL_AGENT_W+:`HYL_AGENT_W] == m_ddat_go_agent) &&
+          !(deliver_last && (deliver_entry == i[`HYL_ENTRY_W-1:0]));
     end
   end
   // The pick stays combinational from the go, and the round-robin adds an
