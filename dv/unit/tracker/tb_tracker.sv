@@ -900,19 +900,28 @@ module tb_tracker;
   // parked and an entry that cancels its reservation share one cancel port.
   // To make them meet, we stop memory writes now and then, so that passes
   // park on the buffer. After each stop a snoop response waits up to 16
-  // cycles, unless the pass in decide holds an entry that it will not use.
+  // cycles, unless the pass in decide holds an entry that it will not use or
+  // the pass in S2 holds one.
   bit response_gate = 0;
 
   wire give_back_next = dut.u_pipe.u_tag_pipe.u_write.d_valid &&
       !dut.u_pipe.u_tag_pipe.u_write.d_scan && !dut.u_pipe.u_tag_pipe.u_write.a_need_wb &&
       dut.u_tracker.e_wb_reserved[dut.u_tracker.d_id] && !dut.u_tracker.e_victim_phase[dut.u_tracker.d_id];
 
+  // A pass in S2 whose entry holds a buffer entry may give it back two cycles
+  // later, so its cycle opens the gate too. Released in decide alone, the
+  // responses came a cycle too late for a cancel to meet the give-back after
+  // arbitration took a second cycle.
+  wire [`HYL_ID_W-1:0] s2_id = dut.u_pipe.u_tag_pipe.u_lookup.s2_id_reg;
+  wire give_back_soon = dut.u_pipe.u_tag_pipe.u_lookup.s2_valid_reg &&
+      dut.u_tracker.e_wb_reserved[s2_id] && !dut.u_tracker.e_victim_phase[s2_id];
+
   // Decided at the falling edge, so that the slice and the queue see one value
   always @(negedge clk) begin
     if (srsp_queue.size() == 0) response_wait = 0;
     else response_wait++;
     response_open = !response_gate || (srsp_queue.size() == 0) || (srsp_queue[0][0] == SRSP_ACK) ||
-        (response_wait > 16) || give_back_next;
+        (response_wait > 16) || give_back_next || give_back_soon;
   end
 
   // Stalls end with the traffic, so that the last requests finish in time
