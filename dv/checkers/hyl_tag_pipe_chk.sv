@@ -34,6 +34,8 @@ module hyl_tag_pipe_chk #(
     input logic [ `HYL_WAY_W*32-1:0] ent_way,
     input logic [`HYL_LINE_W*40-1:0] req_line,
     input logic                      init_done,
+    input logic                      initializing,
+    input logic [               3:0] tag_we,
     input logic [   `HYL_PASS_W-1:0] d_kind,
     input logic                      d_snp_data,
     input logic                      d_snp_dirty,
@@ -158,6 +160,39 @@ module hyl_tag_pipe_chk #(
       d_valid_reg && (d_kind == PASS_FILL) && (d_sf_state == SF_EVICT) |-> a_llc_write == d_sf_own_in_llc)
   else $error("hyl_tag_pipe: filter victim's data placement does not follow its LLC way");
 
+  // Held pass in the write stage. The data write of a pass is known in decide
+  // only, so we carry it one cycle to line up with the write stage.
+  logic w_llc_write_reg;
+
+  always_ff @(posedge clk) begin
+    if (rst) w_llc_write_reg <= 1'b0;
+    else w_llc_write_reg <= d_valid_reg && a_llc_write;
+  end
+
+  wire held_write = w_valid_reg && w_hold && (w_tag_write_reg || w_llc_write_reg);
+
+  a_held_writes_nothing :
+  assert property (@(posedge clk) disable iff (rst)
+      w_valid_reg && w_hold |-> !da_wr_valid && (initializing || tag_we == '0))
+  else $error("hyl_tag_pipe: held pass on set %0h wrote (data %0d, tag banks %b)", w_set,
+              da_wr_valid, tag_we);
+
+  c_held_write :
+  cover property (@(posedge clk) disable iff (rst) held_write);
+
+  // Hits of c_held_write, counted and printed under +held_count
+  bit     held_count_on;
+  longint held_writes;
+
+  initial begin
+    held_count_on = $test$plusargs("held_count");
+    held_writes   = 0;
+  end
+
+  always @(posedge clk) if (held_count_on && !rst && held_write) held_writes++;
+
+  final if (held_count_on) $display("COVER %m.c_held_write hits=%0d", held_writes);
+
   wire unused_ok = &{1'b0, bank_busy_reg};
 
 endmodule
@@ -195,6 +230,8 @@ bind hyl_tag_pipe hyl_tag_pipe_chk #(
     .ent_way         (ent_way),
     .req_line        (req_line),
     .init_done       (init_done),
+    .initializing    (u_write.initializing),
+    .tag_we          (tag_we),
     .d_kind          (d_kind),
     .d_snp_data      (d_snp_data),
     .d_snp_dirty     (d_snp_dirty),
