@@ -2594,6 +2594,7 @@ module tb_top #(
   `include "tb_tests_corner.svh"
   `include "tb_tests_gaps.svh"
   `include "tb_tests_timing.svh"
+  `include "tb_tests_held.svh"
 
   // Test selection
 
@@ -2736,6 +2737,7 @@ module tb_top #(
       "t_mask_lock_align":     t_mask_lock_align();
       "t_retire_reuse":        t_retire_reuse();
       "t_maint_flush_ackstorm": t_maint_flush_ackstorm();
+      "t_held_writes":         t_held_writes();
       default:              $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();
