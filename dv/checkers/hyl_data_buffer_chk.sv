@@ -51,6 +51,15 @@ module hyl_data_buffer_chk (
   ))
   else $error("hyl_data_buffer: memory write changed before it was accepted");
 
+  // A memory write's flags land a cycle after its data, so another write of
+  // the same slot in the same cycle would be overtaken by them. The slice
+  // never writes a slot that is waiting for its memory data.
+  a_mem_wr_alone :
+  assert property (@(posedge clk) disable iff (rst)
+      mem_wr_grant |-> !(arr_wr_valid && (arr_wr_slot == mem_wr_slot)) &&
+      !(core_wr_grant && (core_wr_slot == mem_wr_slot)))
+  else $error("hyl_data_buffer: memory write shares its slot with another write");
+
   a_core_wr_stable :
   assert property (@(posedge clk) disable iff (rst)
       core_wr_valid && !core_wr_ready |=> core_wr_valid && $stable(

@@ -609,6 +609,15 @@ module tb_data_array;
         mw_rd_valid = start && $urandom % 3 == 0;
         mw_rd_slot  = `HYL_SLOT_WB_OUT + random_slot(narrow) % `HYL_WB_ENTRIES;
       end
+
+      // The slice writes memory data only into a slot that waits for it, so no
+      // array or core write shares the slot in that cycle (asserted by the
+      // buffer's checker). Memory is always ready, so the write simply moves
+      // to a later cycle.
+      if (mem_wr_valid && ((arr_wr_valid && arr_wr_slot == mem_wr_slot) ||
+                           (core_wr_valid && core_wr_slot == mem_wr_slot))) begin
+        mem_wr_valid = 0;
+      end
       #1;
 
       // Expected arbitration. Memory data has the fill halves' write port to
