@@ -132,9 +132,11 @@ def kind_of(text):
 
 def candidates(files):
     lines = []
-    for path in files:
+    for path, first, last in files:
         for number, raw in enumerate(path.read_text().splitlines(), 1):
             text = raw.strip()
+            if not first <= number <= last:
+                continue
             if not text or "\t" in text or "//" in text or SKIP.match(text) or STRUCTURE.match(text):
                 continue
             operators = [name for name, apply in OPERATORS.items()
@@ -180,12 +182,16 @@ def main():
     parser.add_argument("--build-dir", type=Path, default=Path("build/mutants"))
     parser.add_argument("--default-test", default="t_random_shared/inc/21",
                         help="test for lines that no unit test covers")
-    parser.add_argument("files", nargs="*", type=Path)
+    parser.add_argument("files", nargs="*", help="RTL files, each optionally as path:first-last")
     args = parser.parse_args()
 
     root = Path.cwd()
-    files = args.files or sorted(p for p in root.glob("rtl/*/*.v") if p.parent.name != "top")
-    files = [p.relative_to(root) if p.is_absolute() else p for p in files]
+    files = []
+    for name in args.files or sorted(str(p) for p in root.glob("rtl/*/*.v") if p.parent.name != "top"):
+        match = re.fullmatch(r"(.+):(\d+)-(\d+)", name)
+        path = Path(match.group(1) if match else name)
+        path = path.relative_to(root) if path.is_absolute() else path
+        files.append((path, int(match.group(2)), int(match.group(3))) if match else (path, 1, 1 << 30))
     args.build_dir.mkdir(parents=True, exist_ok=True)
 
     rows = []
@@ -197,8 +203,10 @@ def main():
     pool = {f"{path}:{number}": (path, number, text, kind, ops)
             for path, number, text, kind, ops in candidates(files) if (path, number) not in drawn}
 
+    # A range without enough data lines draws the rest from its control lines
     picked = []
-    for kind, count in (("control", args.count - args.count // 2), ("data", args.count // 2)):
+    data_count = min(args.count // 2, sum(1 for value in pool.values() if value[3] == "data"))
+    for kind, count in (("control", args.count - data_count), ("data", data_count)):
         keys = [key for key, value in pool.items() if value[3] == kind]
         if len(keys) < count:
             sys.exit(f"draw: only {len(keys)} {kind} lines left for {count} mutants")
