@@ -98,17 +98,51 @@ pass ends as a no-operation, and it waits in ``LINE`` until its predecessor
 retires. A request retires on its CompAck, an I/O write once its IoDone has
 left, and a writeback slot at its commit.
 
-The retirements of a cycle are formed as one bit per id (CompAck, slot
-release, and the I/O or maintenance retirement, whose lowest requesting entry
-goes first). A tail that retires is found by ANDing this vector with the
-match vector, and a waiting entry picks its predecessor's bit out of it by
-its registered index, so no id is encoded and compared again on the way.
-On arrival the fabric's line and the walker's line are both compared with
-the tails, and the allocation then picks one result. The senders pick their
-entry the same way, as the lowest bit of the requesting entries, and select
-its fields with AND-OR muxes.
-Note that the join order is the order of first passes, which is the subject
-of the current ordering rework.
+The retirements of a cycle are formed as one bit per id: a CompAck, a
+writeback slot release, and the I/O or maintenance retirement. A tail that
+retires is found by ANDing this vector with the match vector, and a waiting
+entry picks its predecessor's bit out of it by its registered index, so no id
+is encoded and compared again on the way. On arrival the fabric's line and
+the walker's line are both compared with the tails, and the allocation then
+picks one result.
+
+The I/O and maintenance retirement takes its entry from a registered pick, a
+valid bit and a 5-bit index. In every cycle the pick is loaded from the
+entries' state flops by a round-robin that starts above the entry it held
+last, so no search over the entries sits in front of another entry's state.
+An entry retires on the pick only while its own state still wants that
+retirement. The tracker reads that through one mux at the pick's index, and
+the entry checks its own want again. The next pick always leaves out the
+entry that the pick holds now, and an entry that has retired wants nothing in
+the next cycle, so a stale pick is dropped and never retires a reused entry.
+The plan also kept the index of the entry retired in the previous cycle, but
+with these two rules that register could never change the outcome, and the
+bound checker asserts the second rule instead. A held pick that loses its
+cycle to a CompAck or a slot release stays held. Once it has waited a cycle
+it goes first in the next one, ahead of both, and the CompAck is held back in
+the slice's input register for that cycle. Each pick therefore takes at most
+two cycles, and the checker asserts that a wanting entry retires within 65
+cycles. An I/O write or a maintenance entry now retires at the earliest in
+the cycle after it starts to want to.
+
+The senders (the read-data go, completions and other responses, writeback
+sends and cancels) each pick round-robin among the requesting entries. A
+sender keeps a 5-bit pointer to the entry it served last, and the pick is the
+lowest requesting entry above it, or the lowest one when there is none above,
+formed with the same prefix OR as the lowest-bit pick. The fields are then
+selected with AND-OR muxes. The senders used to take the lowest entry first,
+and with one core fed by every slice a line waited about a thousand cycles
+behind younger lines of lower entries (``t_ddat_hotspot``).
+
+A go from the read-data match answers a request of two cycles before. In the
+cycle after an entry's delivering write stage (a fill, a snoop's data or an
+I/O read), a go for the same destination was asked for by another entry, and
+the newly ready entry must not take it. It would send beat 0 in the cycle
+before its commit, which follows the write stage by four cycles, and the
+specification puts the commit no later than the first flit of the grant
+("Verification hooks"). The go passes to the entry that asked for it, which is
+still ready, because the fabric sends no two gos to one destination in
+consecutive cycles.
 
 An entry that cannot go on parks in one of three wait queues, by reason.
 
@@ -204,16 +238,19 @@ cycle (S1) and the data cycle (S2).
 =====  ==========  =======================================================================
 Cycle  Stage       Work
 =====  ==========  =======================================================================
-A      Arbitrate   ``hyl_tag_arb`` picks one requester from the entries' requests and
-                   its registered blocked bits
+P      Pre-select  ``hyl_tag_arb`` picks one requester from the entries' registered
+                   state into its candidate register
+G      Grant       The candidate enters S1 unless its requester stopped wanting the
+                   pass, and the class pointer and bank reservations move
 S1     SRAM 1      Tag columns and replacement row of the bank read, locked-way mask and
                    set waiters formed, line list joined, entry fields read
-S2     SRAM 2      16-way compare, hit way's tag entry selected, per-way valid, dirty,
-                   empty and exclusive bits, allowed mask and lock mask registered
+S2     SRAM 2      16-way compare, hit way's tag entry selected, per-way dirty, empty
+                   and exclusive bits, candidates narrowed to the invalid ways
 D      Decide      Coherence engine action, victim choice in ``hyl_repl``, new tag word,
                    data array read launched (hits and victim reads)
 W      Write       Tag column and replacement row written, or the victim's column
-                   re-read, data array write launched, snoop job queued, entry updated
+                   re-read, data array write launched, snoop job queued, entry updated.
+                   A pass that the tracker holds writes nothing.
 V      Victim      Victim's tag entry rebuilt into its line, back-invalidation job queued
 W+4    Commit      Commit hook pulsed with the data read's error status
 =====  ==========  =======================================================================
@@ -235,52 +272,108 @@ moving, and the middle class is the reserved share that keeps writebacks from
 starving behind new requests. Parked entries do not request, so the arbiter
 never waits on them.
 
-A requester is skipped in a cycle in any of these cases.
+Arbitration takes two cycles. In the pre-select cycle each class runs its
+round-robin over the requesters that want a pass, using the wants, classes,
+sets and data uses that the entries form from their state flops, and the pick
+of the highest class that has one goes into the candidate register. The
+register holds a valid bit, the requester's index (the walker's scan is index
+40), its set, its data use and the class it came from. In the grant cycle the
+candidate enters S1 unless its requester no longer wants the pass, and only a
+grant moves the class's pointer past the candidate and reserves its data
+bank. The one-hot grant to the tracker is a decode of the candidate's index,
+so every entry compares the index with its own after the flop, and the S1
+line and kind are selected by the index and not by the grant. No search over
+the 40 requesters sits in front of S1 or of an entry's state.
 
-- A pass on its set is in S1, S2, D or W (the same-set rule).
-- Its tag bank is the bank of the pass in decide, because that pass writes or
-  re-reads its bank in the next cycle, when the new pass would read it.
-- Its data bank is reserved in the cycles its own data command would need.
-- It is a data read (or write) and another read (or write) was granted in the
-  previous cycle, because the data array has one read path and one write
-  path, each moving one beat per cycle whatever the bank.
+A requester is skipped in pre-select in any of these cases.
 
-Most of the same-set rule is evaluated one cycle ahead, so that the
-arbitration cycle sees one flop per requester instead of four set compares.
-Each requester has a blocked bit in the arbiter. In every cycle it is loaded
-with a compare of the set the requester will hold in the next cycle
-(``req_set_next`` from the tracker, which is the allocated line's set in the
-cycle of an allocation) against the sets now in S1, S2 and D, which are the
-sets that will be in S2, D and W when the bit is used. The pass in S1 was
-granted in the previous cycle, and its set is still compared in the
-arbitration cycle, one compare per requester against the S1 line register.
-Folding it into the blocked bit as well would need the set of the pass being
-granted, and that compare would put the whole grant in front of the blocked
-flops, which missed the clock by about 200 ps in a slice-only run. A copy of
-the S1 set kept in the arbiter, to take the S1 register's other loads off
-the grant path, did not help either. The walker's scan set is not known a
-cycle ahead, so the scan compares its set with all four stages directly. The
-checker bound to ``hyl_tag_arb`` asserts that the blocked bit of every
-requester that wants a pass equals the direct compare with S2, D and W.
+- Its set is the set of the held candidate or of the pass in S1 or S2. When
+  the pick reaches S1 two cycles later, those three are in S2, decide and
+  write and every other pass has left, so the same-set rule stays exact.
+- Its tag bank is the bank of the pass in S2, which writes or re-reads that
+  bank in its write stage, in the cycle in which the pick reads it in S1.
+- Its data bank is reserved in the cycles its own data command would need,
+  counting the held candidate as granted now and the pick as granted in the
+  next cycle.
+- It is a data read (or write) and the held candidate is one too, because the
+  data array has one read path and one write path, each moving one beat per
+  cycle whatever the bank.
 
-The grant is one-hot, so the granted pass's ID, line, kind, bank and data
-use are formed as one OR reduction per bit over the granted requesters. A
-loop that overwrites the ID on each set grant bit would synthesize to a
-priority chain nine cells deep.
+A busy bank therefore masks its requesters before the round-robin, and a
+higher class takes a bank in the first cycle it is free. A one-cycle arbiter
+that refused a pick at the grant for its bank could starve a WriteBack when
+every line sits in one tag bank, because the lower-class read picked in its
+place would take the bank again. For example, reads R1 and R2 on two sets of
+data bank 1 both want a pass. R1 is picked in cycle t and is the candidate in
+t+1, so in t+1 the pre-select counts R1's read of bank 1 as granted and skips
+R2 even though R1 has not been granted yet, and a WriteBack on bank 2 can be
+picked instead. A candidate that is refused at the grant has still kept one
+later pick off its banks, which costs a cycle and nothing else.
+
+The writebacks' reserved share, their one-time yield to a read, the scan's
+patience rule and the class priority are decided in pre-select, and the
+scan's wait counter restarts when the scan is picked. A requester's data use
+can change while it keeps wanting a pass. A maintenance entry's last pass
+drops from a data write to none when its victim needs no writeback buffer
+entry after all, so the grant also compares the current data use with the
+candidate's and refuses on a difference. The walker can withdraw a scan
+without a grant, so a scan candidate is granted only while the walker still
+asks for it.
+
+The held candidate counts as a pass in flight for wake-up. A retirement that
+frees a way or ends a line's active entry, or a class or I/O mask write, in
+the grant cycle is matched against the candidate's set, and a match travels
+into S1 with the pass, where it joins the S1 event flag. A pass that would
+park for a reason whose event fired while it was the candidate then goes
+back to arbitration instead. In this RTL nothing of the pass's set is read in
+the grant cycle (the lock mask, set waiters, allowed ways, list join and
+entry fields are all read in S1), so the match can only add a retry. It keeps
+the wake-up rule independent of where S1 reads its state.
+
+The checker bound to ``hyl_tag_arb`` asserts the same-set rule on the
+candidate and the stages, that no data bank and no command slot is used
+twice, that a grant goes only to a requester that wants a pass, that a
+pointer moves only on a grant, and that a completion or writeback that keeps
+wanting a pass is granted within 512 cycles. The last is a check and not a
+proof, and the longest wait seen in the tests was 68 cycles.
+
+The pick is one-hot, so the candidate's index, set and data use are formed
+as one OR reduction per bit over the picked requesters. A loop that
+overwrites the index on each set bit would synthesize to a priority chain
+nine cells deep.
 
 Data bank reservations are an eight-bit shift register per bank. A read is
-commanded from decide (three cycles after arbitration) and holds its bank in
+commanded from decide (three cycles after the grant) and holds its bank in
 the next two cycles, and a write is commanded from the write stage and holds
 its bank in the two cycles after that. A first request pass reserves a read,
 because it may hit.
 
-The pipeline does not register whole sets. At the end of S2 it registers the
-compare result, the selected entry, the per-way valid, dirty, empty and
-exclusive bits, the replacement row and the candidate mask (class mask and
-not locked, from values registered in S1). The victim is then picked in
-decide from registered bits alone. A miss does not write a tag in its write
+The pipeline does not register whole sets. At the end of S1 it registers the
+allowed ways that no entry holds as one candidate mask, beside the lock mask
+that the hit check needs. At the end of S2 it registers the compare result,
+the selected entry, the per-way dirty, empty and exclusive bits, the
+replacement row and the candidates. S2 takes the filter's extra locks out of
+the candidates and, when some candidates are invalid, keeps only those and
+sets a flag, so decide compares RRPVs only and the victim is valid exactly
+when the flag is clear. The filter's extra locks mark ways whose tags match
+a filter entry, which are valid, so they stay out of the invalid test. The
+victim is then picked in decide from registered bits alone. A miss does not write a tag in its write
 stage, so it uses that slot to read its victim's column again. The victim stage takes the column output, rebuilds the victim
 line from the tag, the set and the slice number, and counts its holders.
+
+In the write stage the tracker can hold a pass back (``w_hold``) because it
+needs a writeback buffer entry or a snoop queue place that is not free. A
+held pass writes nothing. Its tag, replacement and filter writes, its data
+array write, its snoop jobs, its victim writer claim and its memory read are
+all gated by the hold, and it comes back later as the same pass. The hold is
+a shallow function of registered queue counts and of the write stage's own
+registers, so it can reach the SRAM write enables in the same cycle. The
+commit line is not gated, because no pass of either action table that can be
+held carries a commit, which the coherence engine's checker asserts. The tag
+pipeline's checker asserts that a held pass writes no tag and no data, and
+``t_held_writes`` holds such passes in the non-inclusive build (home passes
+of a dirty ReadShared answer waiting for a writeback buffer entry, and fills
+waiting for a snoop queue place).
 
 The tag keeps PA[47:19] (29 bits), and PA[18:16] are not stored. Each of
 them sits in exactly one term of the slice fold, so ``line_of`` in
@@ -630,8 +723,17 @@ it, so a write sent later does not take it back. The line of a writeback
 sent in the cycle of the check comes too late from the tracker to be
 compared, so any send holds the read for one cycle, after which the sent
 entry is compared like the others. The read data goes straight into the
-entry's fill slot, both halves in one cycle and never refused, and the
-tracker hears of it in the same cycle, from the port's registers. A read
+entry's fill slot, both halves in one cycle and never refused. The tracker
+hears of it one cycle later, from the handler's own register of the valid
+bit, entry and error, and the data buffer sets the slot's fill and poison
+flags one cycle later from a register of its own. So the port's read ID flop
+drives four slice registers and the buffer's RAM addresses, and no entry or
+slot decode. A read of the slot in that cycle is sent to the fill pair and
+given that write's error, so the buffer behaves as before at its ports, and
+the entry only sees one more cycle of memory latency. The handler counts a
+read as outstanding until the tracker hears of it, so the tracker never has
+more than 28 reads waiting. The two registers hold the same seven bits,
+because the handler's is not wired to the buffer. A read
 held by a read-after-write hazard also holds the reads behind it in the
 queue.
 
@@ -1195,30 +1297,33 @@ Cycle  Where             What happens
 0      Fabric ingress    Flit written into the core's request FIFO with its slice number
 1      Slice input       FIFO head visible, the slice's request arbiter loads its register
 2      Tracker           Flit at the slice, a free entry written
-3      Pass arbiter      Entry requests a ``REQ`` pass and is granted
-4      S1                Tag columns and replacement row read, lock mask, list joined
-5      S2                16-way compare, hit found
-6      Decide            Grant decided, data array read of the hit way launched
-7      Data A            Bank address registered for beat 0 (the pass writes its tag in W)
-8      Data B            Bank driven for beat 0
-9      Data C            Beat 0 in the raw register, bank driven for beat 1
-10     Data D, grant     Beat 0 corrected and written to the entry's slot, read data requested,
+3      Pre-select        Entry requests a ``REQ`` pass and is picked as the candidate
+4      Grant             Candidate granted, line and kind selected by its index
+5      S1                Tag columns and replacement row read, lock mask, list joined
+6      S2                16-way compare, hit found
+7      Decide            Grant decided, data array read of the hit way launched
+8      Data A            Bank address registered for beat 0 (the pass writes its tag in W)
+9      Data B            Bank driven for beat 0
+10     Data C            Beat 0 in the raw register, bank driven for beat 1
+11     Data D, grant     Beat 0 corrected and written to the entry's slot, read data requested,
                          grant registered
-11     Accept            Grant accepted, go registered
-12     Tracker           Go taken
-13     Data buffer       Beat 0 read from the beat-0 half
-14     Slice output      Beat 0 on the slice's data output, crossbar steers it
-15     Core port         Beat 0 in the destination register, ``m_core_ddat_valid``
-16     Core port         Beat 1
+12     Accept            Grant accepted, go registered
+13     Tracker           Go taken
+14     Data buffer       Beat 0 read from the beat-0 half
+15     Slice output      Beat 0 on the slice's data output, crossbar steers it
+16     Core port         Beat 0 in the destination register, ``m_core_ddat_valid``
+17     Core port         Beat 1
 =====  ================  ===============================================================
 
-So the first beat reaches the core port 15 cycles after the request, three
-cycles inside the 18 that the block is required to meet. The count rests on
-three choices. A new entry asks for its pass in the first cycle it holds the
-request, the data read leaves from decide rather than from the write stage,
-and the match is requested while beat 0 is being written into the buffer.
+So the first beat reaches the core port 16 cycles after the request, two
+cycles inside the 18 that the block is required to meet, and
+``t_hit_latency`` measures 16 in both builds. The pre-select cycle is the one
+cycle that the two-cycle arbitration adds. The count rests on three choices.
+A new entry asks for its pass in the first cycle it holds the request, the
+data read leaves from decide rather than from the write stage, and the match
+is requested while beat 0 is being written into the buffer.
 Beat 1 follows one cycle later in its fixed write slot, so it is always in
-the buffer in time. The match's accept stage (cycle 11) takes the cycle in
+the buffer in time. The match's accept stage (cycle 12) takes the cycle in
 which the slice used to wait between go and buffer read. The tracker reads
 beat 0 from the buffer in the cycle after it takes the go, so beat 0 is at
 the slice output two cycles after the go, which the crossbar relies on. The
@@ -1250,6 +1355,10 @@ Read-data match, fan-out rules  -76.9, 10 failing      +352.3
 Event count inputs (APB)        +1,566.8               +1,947.9
 Event counter add (APB)         +464.1                 +393.8
 ==============================  =====================  ====================
+
+These runs were made before pass arbitration took two cycles. The full
+design's figures of this RTL are in the layout description ("Synthesis of
+the full design").
 
 Before the change, the tag pipeline's worst paths drove the tag macros'
 write data from the initialization flag. They no longer fail, and what is
@@ -1325,17 +1434,22 @@ Rules checked by the pipeline model
 The pipeline model (see the model description) checks these rules, and the
 RTL must keep them:
 
-- No pass is arbitrated while a pass on the same set is in SRAM1, SRAM2 or
-  decide, or while a pass on the same tag bank is in decide.
+- No requester is picked while the held candidate or a pass in SRAM1 or
+  SRAM2 is on its set, or while a pass on its tag bank is in SRAM2, and the
+  candidate is granted in the next cycle only while its requester still
+  wants the pass.
 - A new-request pass reserves its data bank for the 4th and 5th cycles after
-  arbitration, and a completion or snoop-result pass for the 5th and 6th. The
-  reservation is made at arbitration.
-- The candidate mask is registered at arbitration, and a pass in flight uses
-  the class mask it saw then.
+  its grant, and a completion or snoop-result pass for the 5th and 6th. The
+  reservation is made at the grant, and the pre-select counts the held
+  candidate's reservation as made.
+- The model takes the candidate mask at pre-select, one cycle before the RTL
+  forms it in S1, and a pass in flight uses the class mask it saw then.
 - The line-list append is written in the decide cycle of the compare. An
   entry that retires in that cycle is not matched.
 - A park takes effect at the write stage. Retirements, memory-read returns,
-  mask writes and grants are matched against passes from SRAM1 to write.
+  mask writes and grants are matched against the held candidate and the
+  passes from SRAM1 to write.
+- A requester that wants a pass is picked within 16 cycles.
 - Ways of a set, the set's filter way and memory read slots are granted in
   age order. A request parks behind an older parked or woken waiter whose
   allowed ways overlap its candidates, and a grant to a waiter wakes the
@@ -1471,25 +1585,27 @@ slice.
 ====================  =========  =============  ===========================================
 Slice unit            Inclusive  Non-inclusive  Large groups and why they are flops
 ====================  =========  =============  ===========================================
-Tracker               4,733      4,733          Line addresses of the 40 entries and slots.
+Tracker               4,760      4,760          Line addresses of the 40 entries and slots.
                                                 A new request compares its line with the
                                                 tail of every list in S1, so all 40 are
                                                 read in the same cycle. Wait-queue links,
                                                 victim lines of the eight writeback slots
                                                 (bits above the set index only), request
-                                                fields and the memory read queue.
-Memory handler        882        882            Pending-write list, 16 line bits for each
+                                                fields, the memory read queue, the
+                                                retirement pick and the senders' pointers.
+Memory handler        883        883            Pending-write list, 16 line bits for each
                                                 of 24 writes, and the line address of each
                                                 writeback entry. Every read and write is
                                                 compared with all of them at once. The
-                                                maintenance fence marks and the read offer.
+                                                maintenance fence marks, the read offer and
+                                                the registered read completion.
 Data array            767        767            Raw read beat with its check bits and the
                                                 corrected beat, the registers on either
                                                 side of the SECDED decoder, and the write
                                                 register.
-Tag pipeline          745        691            Line and tag word of each stage from S1 to
+Tag pipeline          707        653            Line and tag word of each stage from S1 to
                                                 W, the pass arbiter's round-robin masks and
-                                                its 40 blocked bits.
+                                                its candidate register.
                                                 The non-inclusive tag word is 12 bits
                                                 narrower.
 Snoop filter          none       398            Filter way and state of each entry and the
@@ -1497,10 +1613,12 @@ Snoop filter          none       398            Filter way and state of each ent
 Coherence engine      261        261            Snoop job queue, four jobs of 61 bits.
 Maintenance walker    76         76             Cursor, which the walk by address reuses as a
                                                 line count, and the scan and pause counters.
-Data buffer           69         69             Poison and memory-fill flags of the slots,
-                                                and the read ports' valid and beat flags.
+Data buffer           76         76             Poison and memory-fill flags of the slots,
+                                                the read ports' valid and beat flags, and
+                                                the memory write that the flags take a
+                                                cycle late.
 Replacement           15         15             DRRIP selector and bimodal counter.
-Slice total           7,548      7,892          Limit 8,000
+Slice total           7,545      7,889          Limit 8,000
 ====================  =========  =============  ===========================================
 
 Outside the slices the counts are the same in both builds.
@@ -1508,7 +1626,7 @@ Outside the slices the counts are the same in both builds.
 ====================  =======  ===================================================
 Unit                  Flops    Large groups and why they are flops
 ====================  =======  ===================================================
-Fabric                14,355   Ingress FIFOs of the nine agents, sized by their
+Fabric                14,387   Ingress FIFOs of the nine agents, sized by their
                                credits, output registers for read data, one per
                                destination, and for write data and requests,
                                one per slice, and the read-data match pointers.
@@ -1519,68 +1637,37 @@ I/O bridge            3,527    Line addresses of the 16 write slots, the read
                                gathered and the line being merged.
 APB register block    971      Eight 32-bit event counters with their registered
                                event bits, and the ECC error logs.
-Whole design          82,419   Inclusive; 85,171 non-inclusive
+Whole design          82,787   Inclusive; 85,539 non-inclusive
 ====================  =======  ===================================================
 
 The timing of the same runs is described in the layout description
 ("Synthesis of the full design").
 
-After the data array's write register, its bank address registers, the
-buffer's memory halves and the staged memory read were added, we
-synthesized one slice on its own in both builds with the ``synth`` recipe
-(``make synth-inc`` and ``make synth-noninc`` with ``TOP=hyl_slice``, a file
-list of the slice's RTL and ``syn/hyl_slice.sdc``). The full eight-slice
-``make synth`` was not repeated, because the run was killed for lack of
-memory.
+The timing changes of this RTL moved these flops in each slice, counted from
+the RTL. ``make synth`` shows a net change of -3 flops a slice against the
+7,548 and 7,892 of the RTL before them.
 
-======================  =========  =============
-Module                  Inclusive  Non-inclusive
-======================  =========  =============
-``hyl_data_array``      767        767
-``hyl_mem_handler``     856        856
-``hyl_data_buffer``     91         91
-Slice total             7,532      7,923
-======================  =========  =============
+======================================================  =====
+Change                                                  Flops
+======================================================  =====
+Pass arbiter's blocked bits removed                     -40
+Candidate register (valid, index, set, data use, class) +21
+Candidate's wake-event flag into S1                     +1
+Allowed mask and decide-stage valid bits, one candidate -15
+mask and a take-invalid flag instead
+Registered retirement pick (valid, index)               +6
+Senders' round-robin pointers (four of five bits)       +20
+Entry made ready by the last write stage                +1
+Memory read completion registered in the handler        +7
+The same completion registered in the buffer            +7
+Net, counted from the RTL                               +8
+======================================================  =====
 
-That is 125 flops a slice more than the 7,407 and 7,798 above, mostly the
-288-bit encoded write word and the per-bank address registers, less the
-corrected-beat register that the read no longer needs. The worst path that
-starts or ends in the data array, the data buffer or the memory handler had
-a slack of +398 ps (inclusive) and +297 ps (non-inclusive). The worst paths
-of the slice (-331 ps and -341 ps) run inside the tag pipeline's bank
-reservations.
-
-The memory read path was then rebuilt so that the read data and the
-write responses leave the memory port from registers, the handler offers its
-read from a flop and the poison flags decode their own writers. We
-synthesized the slice on its own again in both builds, before and after the
-change, with the project's synthesis script and ``syn/hyl_slice.sdc``, which
-gives every slice port 500 ps for the far side. The memory port was
-synthesized on its own with the same constraints. Slacks are at the slow
-corner before any repair.
-
-==========================================  ===================  ===================
-Path or figure                              Before               After
-==========================================  ===================  ===================
-``m_mem_rd_valid`` (slice output)           -226.9 / +93.8       +1,886.2 / +1,886.0
-Handler ``rd_out_valid_reg``                +196.1 / +537.5      +1,843.2 / +1,334.6
-Handler offer flop (now takes the check)    +230.2 / +538.4      +192.0 / +107.9
-Memory read data to a poison flag           +1,128.4 / +1,213.6  +1,534.1 / +1,489.7
-Worst path into a poison flag               +589.9 / +505.7      +855.7 / +937.9
-Handler fence marks                         +396.6 / +285.8      +53.5 / +385.1
-Handler writeback lines                     +327.7 / +457.9      +94.8 / +192.7
-Port R outputs, arrival after the clock     513 ps               107 to 147 ps
-Slice flops                                 7,607 / 7,999        7,584 / 7,976
-==========================================  ===================  ===================
-
-The figures are inclusive / non-inclusive. The saving of 23 flops is seven
-in the handler, which no longer registers the read completion, and 16 in the
-buffer, whose poison flags for the writeback slots are never read and now
-fall away in synthesis. The memory port keeps its count (2,292). The fence
-marks and the writeback lines are loaded from the tracker's send, which
-arrives late and now also holds the read check, so they lost slack without a
-change of their own logic. The slice's worst path is still in the tracker
-(-377.3 ps and -418.0 ps).
+The count from the RTL and the synthesized net differ by 11 flops, five in
+the tag pipeline and six in the memory handler, which were not traced. The handler's and the buffer's
+completion registers hold the same seven bits, because the handler's
+register is not wired to the buffer, and merging them would save seven flops
+a slice.
 
 Deviations from the plan
 ------------------------
@@ -1598,10 +1685,10 @@ before the RTL was written. The RTL differs from it as follows.
 - The commit hook is reported four cycles after the write stage, when the
   ECC result of a hit's data read is known, so an uncorrectable error can
   change the reported grant. The specification bounds the commit by the
-  first flit of the grant ("Verification hooks"). Read data leaves the slice
-  later than that on all paths, but the Comp of an Upgrade can leave from
-  the cycle after the write stage, three cycles before its commit, so this
-  path does not meet the bound yet.
+  first flit of the grant ("Verification hooks"). A Comp or WbAck waits for
+  its entry's commit, a hit's data is ready only from its data array read,
+  and a go in the cycle after a delivering write stage passes to another
+  entry, so no first flit leaves the slice before its commit.
 - An uncorrectable LLC read adds a ``FIX`` pass that drops the requester from
   the presence. The plan only said the error is logged and flagged. The
   specification does not let a requester that received data with ``err``
@@ -1618,6 +1705,13 @@ before the RTL was written. The RTL differs from it as follows.
 - Writeback buffer entries are taken ahead of need into a two-entry pool in
   the tracker, so a miss can reserve one in its write stage without a round
   trip to the memory handler.
+- The registered I/O and maintenance retirement pick keeps no register of
+  the entry retired in the previous cycle. An entry that has retired wants
+  nothing in the next cycle, so that register could never change which entry
+  retires, and the bound checker asserts the rule instead.
+- The senders pick round-robin and the retirement pick starts above the
+  entry it held last, where the plan named no order. Lowest-first picks let
+  one line wait about a thousand cycles behind younger ones.
 - Data array reads (and writes) are granted at least two cycles apart. The
   plan had only the per-bank two-cycle rule, which let two commands of one
   kind on different banks collide in the shared read or write path of the
@@ -1628,7 +1722,8 @@ before the RTL was written. The RTL differs from it as follows.
 What was run
 ------------
 
-The flop and macro counts come from ``make synth`` on both builds of the
-whole design at commit 2019d4f, as stated under `Flop budget`_. The cycle table of the hit path was derived from the RTL
-and not measured here. Lint, the tests, the elaboration check and layout
-were not run for this description.
+The flop counts come from ``make synth`` on both builds of the whole design
+on this RTL, as stated under `Flop budget`_. The cycle table of the hit path
+was derived from the RTL, and ``t_hit_latency`` measures its total of 16
+cycles. The unit timing table under `Timing`_ comes from slice-only runs
+before the two-cycle arbitration. Layout was not run on this RTL.

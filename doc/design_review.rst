@@ -7,8 +7,11 @@ The first twelve rows come from that review, the next five from a second
 one, and rows 18 to 21 from the review of the closure changes (a parallel
 memory read beside a filter victim's back-invalidation, range walks by
 address, a guaranteed scan share and the timing rule at unit crossings).
-Rows 22 and later are faults that tests, runs and proofs found in the
-design itself, and gaps in its verification. A test named here is a ``make test`` case. Model runs
+Rows 46 to 50 come from the review of the timing changes (pass arbitration
+in two cycles, a registered I/O and maintenance retirement pick, the memory
+read completion registered at the slice input and a registered replacement
+mask). The other rows from 22 on are faults that tests, runs and proofs found
+in the design itself, and gaps in its verification. A test named here is a ``make test`` case. Model runs
 are ``make model`` runs, and the superseded rule that each one replays is
 listed in the models document.
 
@@ -485,3 +488,93 @@ listed in the models document.
        and the data array even for a pass that it holds back.
      - ``make -C formal equiv-rev`` (both builds' slices equal to the
        revision before), ``make lint``, ``make test``
+   * - 46
+     - Every line in tag bank 0. A WriteBack is picked and then refused at
+       the grant, because a read granted three cycles earlier takes the tag
+       bank in its write stage. In that cycle the pre-select skips the
+       WriteBack (its set is the held candidate's) and picks a lower-class
+       read, whose grant blocks the WriteBack's next try. The pattern
+       repeats, so the WriteBack, a fill or an urgent scan starves.
+     - hang
+     - The tag-bank, data-bank and command-slot rules are applied in
+       pre-select from the held candidate and the passes in flight, before
+       the round-robin, and a pointer moves only on a grant. The grant
+       refuses only a candidate whose requester stopped wanting the pass or
+       changed its data use.
+     - ``t_one_tag_bank`` (both builds, retirement watchdog), the bounded
+       wait of the arbiter's checker, pipeline model (``WAIT_BOUND``)
+   * - 47
+     - Candidate C reads the locks of set X in its grant cycle while the only
+       holder of C's one allowed way retires on CompAck. The wake finds no
+       parked entry and C is not in flight yet, so C parks at decide and is
+       never woken. The same holds for a mask write, and for an active-line
+       compare against an entry that retires in that cycle.
+     - hang
+     - The held candidate is matched against wake events like a pass in
+       flight, and a match travels into S1 with the pass, which then goes
+       back to arbitration instead of parking. In this RTL the locks, set
+       waiters and line compare are read in S1, after the grant cycle, so
+       the match only adds a retry.
+     - ``tb_tracker_align`` (retirements and mask writes at every offset of
+       a new pass), ``t_mask_lock_align``, pipeline model (without the match
+       it deadlocks)
+   * - 48
+     - The registered retirement pick holds entry E. E retires, but the pick
+       formed in that cycle still sees E's old state and holds E again. E is
+       reused for a new request and the stale pick retires it.
+     - data corruption
+     - An entry retires on the pick only while its own state wants that
+       retirement, and the next pick leaves out the entry held now. A retired
+       entry wants nothing in the next cycle, which the checker asserts, so
+       the plan's register of the entry retired last is not needed.
+     - ``tb_tracker_align`` (back-to-back retirements in a full tracker with
+       reuse in the next cycle), ``t_retire_reuse``, tracker checker
+   * - 49
+     - The candidate as a one-hot vector, a one-hot retirement pick, separate
+       want registers and four 16-bit replacement masks add up to about 200
+       flops against about 100 of room in the non-inclusive slice.
+     - target miss
+     - The candidate keeps an index, set, data use and class (21 flops) and
+       replaces 40 blocked bits, the pick keeps an index (6), the senders'
+       round-robin pointers are indices (20), and one candidate mask replaces
+       the separate allowed mask and valid bits (15 fewer).
+     - ``make synth`` flop report per slice, both builds
+   * - 50
+     - Saturating core traffic puts a CompAck or a writeback slot retirement
+       in every cycle, so the registered I/O and maintenance pick, which
+       waits for a free cycle, never retires and the walk bound cannot be
+       stated.
+     - hang
+     - A pick that has waited a cycle goes first in the next one, ahead of
+       both CompAck and slot release, and the CompAck is held back for that
+       cycle. The checker asserts that a wanting entry retires within 65
+       cycles.
+     - ``t_maint_flush_saturated``, ``t_maint_flush_ackstorm``,
+       ``tb_tracker_align``, tracker checker. Read hits give a slice at most
+       one CompAck every two cycles, so no test has a CompAck in every cycle.
+   * - 51
+     - A slice-level test found a fill's first beat leaving the slice one
+       cycle before its commit. A go answers a request of two cycles before,
+       and in the cycle after an entry's delivering write stage the entry
+       took a go that another entry of the same destination had asked for.
+     - specification error in the RTL (hook order)
+     - The entry made ready by the previous cycle's write stage does not
+       take a go in that cycle, and the go passes to the entry that asked
+       for it.
+     - ``tb_tracker_align``
+   * - 52
+     - The leftovers of row 45. A held pass wrote its tag and data array
+       write and wrote them again when it came back, the tag width, slice
+       number and scan field positions were computed in several files, the
+       tracker wrote its lowest-bit pick out several times and kept alias
+       wires, and the read-data match's credit count assumed two credits a
+       line.
+     - maintainability
+     - A held pass writes nothing. The include defines the tag width and the
+       scan fields once and the slice number is a sized parameter, the
+       tracker uses one lowest-bit function and named port widths, and the
+       match takes its credits per line from the link's beats per line, with
+       an assertion that ties the two.
+     - ``t_held_writes`` (held fills and home passes that would write, with
+       the tag pipeline checker's assertion that a held pass writes no tag
+       and no data), ``make lint``, ``make test``, the match's proofs

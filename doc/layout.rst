@@ -212,59 +212,69 @@ path. It also counts the flops of each unit (design description, "Flop
 budget") and fails if a slice reaches 8,000. A missing report, section or
 line that it cannot read fails the target.
 
-Measured on the current RTL by ``make synth-inc`` and ``make synth-noninc``
-(the two halves of ``make synth``), started side by side with one run at a
-time each, on a machine shared with the test command, so the run times are
-wall times under load:
+Measured on the current RTL by ``make synth`` (both builds, two runs at a
+time, on a machine shared with smaller test runs, so the run times are wall
+times under load):
 
 =================================  =================  =================
 Figure                             Inclusive          Non-inclusive
 =================================  =================  =================
-Worst slack                        -571.3 ps          -964.9 ps
-Total negative slack               -336,723 ps        -432,361 ps
-Failing endpoints                  2,189              2,670
-Worst slack after fan-out repair   -362.2 ps          -357.1 ps
-Total negative slack after repair  -134,101 ps        -151,615 ps
-Synthesis' estimate of the layout  +19.1 ps           +8.8 ps
-Flops per slice                    7,548              7,892
-Flops in the design                82,811             85,563
-Run time, first and repair run     1,550 s, 616 s     1,442 s, 690 s
+Worst slack                        -568.8 ps          -573.1 ps
+Total negative slack               -266,369 ps        -504,574 ps
+Failing endpoints                  2,158              3,486
+Worst slack after fan-out repair   -342.4 ps          -334.3 ps
+Total negative slack after repair  -126,076 ps        -126,676 ps
+Synthesis' estimate of the layout  +1.0 ps            +3.8 ps
+Flops per slice                    7,545              7,889
+Flops in the design                82,787             85,539
+Run time, first and repair run     606 s, 727 s       884 s, 587 s
 =================================  =================  =================
 
-The clock is not met in either build. In the first run of the
-non-inclusive build the worst path is bound by load: one bit of the memory
-port's read ID register drives the tracker's entry decode and the buffer's
-poison flags in four slices through an unbuffered net. After repair the
-worst paths are bound by logic depth. The following table gives the worst
-endpoint of each unit with a failing endpoint in either run, as slack
-before and after repair.
+The clock is not met in either build. After repair the worst paths are
+bound by logic depth. The following table gives the worst endpoint of each
+unit with a failing endpoint in either run, as slack before and after
+repair.
 
 ==================  =====================  =====================  ==================================
 Unit                Inclusive              Non-inclusive          Worst path
 ==================  =====================  =====================  ==================================
-Tracker             -571.3, -362.2 ps      -913.0, -356.5 ps      an entry's ``agent_reg`` through
-                                                                  the retirement pick to another
-                                                                  entry's ``state_reg``
-Tag pipeline        -449.7, -345.7 ps      -550.6, -357.1 ps      ``u_front.s1_line_reg`` through
-                                                                  the arbiter to the S1 registers
-Replacement         +381.0, +676.6 ps      -318.2, -243.1 ps      ``u_lookup.d_rrpv_reg`` to the
+Tag pipeline        -568.8, -342.4 ps      -573.1, -334.3 ps      the arbiter's candidate set and
+                                                                  valid through the pre-select
+                                                                  (set compares, bank rules, class
+                                                                  priority, 40-way round-robin) into
+                                                                  the candidate register
+Tracker             -428.1, -198.7 ps      -422.4, -310.7 ps      a snoop response or an entry's
+                                                                  ``agent_reg`` through the CompAck
+                                                                  and retirement checks into other
+                                                                  entries' ``state_reg``
+Memory handler      -257.4, -209.3 ps      -327.6, -190.0 ps      tracker state through the
+                                                                  round-robin send pick to the
+                                                                  writeback lines and fence marks
+Replacement         +499.1, +503.4 ps      -219.0, -287.9 ps      ``u_lookup.d_cand_reg`` to the
                                                                   DRRIP selector
-Memory handler      -183.6, +113.8 ps      -202.1, +133.8 ps      tracker state to the writeback
-                                                                  lines and fence marks
-Maintenance walker  -239.9, +81.9 ps       -245.3, +76.4 ps       ``request_line_reg`` to
+Maintenance walker  -468.0, -6.3 ps        -191.8, +187.4 ps      ``request_line_reg`` to
                                                                   ``request_valid_reg``
-Data buffer         +183.4, +234.2 ps      -964.9, +226.9 ps      the memory port's read ID to
-                                                                  the poison flags (first run)
-Snoop filter        none                   -179.9, +19.0 ps       to ``s1_writer_read_reg`` of the
-                                                                  filter pipeline
+Fabric              +80.7, -7.7 ps         -79.8, -33.9 ps        the tracker's completion pointer
+                                                                  through the round-robin pick to a
+                                                                  destination's credit counter
 ==================  =====================  =====================  ==================================
 
-The non-inclusive tracker's first-run figure (-913.0 ps) is the memory
-port's read ID net, and its worst path after repair is the retirement pick.
-The coherence engine, the data array, the fabric, the memory ports, the I/O
-bridge and the register block have no failing endpoint. Synthesis' own
+Against the RTL before the two-cycle arbitration (-362.2 and -357.1 ps after
+repair), the pass arbiter's path is shorter by about 20 ps only. Its input
+registers are now the candidate's set and valid bit instead of the S1 line,
+but the pre-select still holds the set compares, the bank rules, the class
+priority, the round-robin and the candidate's set mux in one cycle, 34 to 39
+cells deep. The tracker's worst path after repair fell by about 45 to 160 ps
+with the registered retirement pick, and the memory read completion
+registered at the slice input took the memory port's read ID net off the
+first run's worst path (-964.9 ps before). The senders' round-robin picks
+cost the memory handler's writeback lines and fence marks about 320 ps and
+put the fabric's completion credit counters, which take the pick through the
+slice's response output, on the failing list too. The
+coherence engine, the data array, the data buffer, the memory ports, the
+I/O bridge and the register block have no failing endpoint. Synthesis' own
 estimate of the layout, which counts the buffers left to layout and the
-clock tree, puts the worst path at +19.1 ps (inclusive) and +8.8 ps
+clock tree, puts the worst path at +1.0 ps (inclusive) and +3.8 ps
 (non-inclusive).
 
 Synthesis moves by more than 100 ps between runs on equal logic. The RTL
