@@ -2595,6 +2595,7 @@ module tb_top #(
   `include "tb_tests_gaps.svh"
   `include "tb_tests_timing.svh"
   `include "tb_tests_held.svh"
+  `include "tb_tests_filter_paths.svh"
 
   // Test selection
 
@@ -2738,6 +2739,7 @@ module tb_top #(
       "t_retire_reuse":        t_retire_reuse();
       "t_maint_flush_ackstorm": t_maint_flush_ackstorm();
       "t_held_writes":         t_held_writes();
+      "t_filter_io_read_dropped": t_filter_io_read_dropped();
       default:              $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();
