@@ -42,18 +42,22 @@ and the non-inclusive build keeps it in a snoop filter of 1,024 sets of 12
 ways per slice, so that the LLC may drop lines the cores still hold. The
 ports and parameters are the same in both and are listed below. Every
 figure in the results table names the make target that measured it.
-Since the last full set of figures, both action tables take the rows they
-shared from one decode unit, which a proof shows changes no logic
-(`make -C formal equiv-rev`, doc/formal.rst), and three fixes of the
-waiting order changed the tracker, the non-inclusive action table and the
-victim writer, so that every waiting-order test now passes. `make test`,
-`make synth`, `make formal` and `make model` were run on this RTL.
-`make pnr`, `make gate-test`, `make coverage` and `make regress` were
-not, and their rows give the figures of the earlier RTL. What does not
-work, what misses its target and what was not run on this RTL is listed
-under Known issues. The clock at 2.5 ns is missed in synthesis by
-362 ps (inclusive) and 357 ps (non-inclusive) after fan-out repair,
-while one slice at reduced capacity met it after layout on the earlier RTL.
+Since the last full set of figures, pass arbitration takes two cycles (a
+pre-select from registered state and the grant of a held candidate), the
+tracker retires I/O writes and maintenance entries through a registered
+round-robin pick, its senders toward the fabric and the memory handler pick
+round-robin, the memory read completion is registered at the slice input,
+the replacement candidates are registered as one mask, a pass that the
+write stage holds back writes nothing, and a fill's first beat no longer
+leaves the slice before its commit. `make lint`, `make test`, `make elab`,
+`make mutants`, `make formal-quick`, `make formal`, `make model` and
+`make synth` were run on this RTL. `make pnr`, `make gate-test`,
+`make coverage` and `make regress` were not, and their rows give the
+figures of an earlier RTL. What does not work, what misses its target and
+what was not run on this RTL is listed under Known issues. The clock at
+2.5 ns is missed in synthesis by 342 ps (inclusive) and 334 ps
+(non-inclusive) after fan-out repair, while one slice at reduced capacity
+met it after layout on an earlier RTL.
 
 ## Features
 
@@ -68,8 +72,10 @@ while one slice at reduced capacity met it after layout on the earlier RTL.
   fallback to the LLC or memory, dirty writebacks and clean-evict notices.
 - 32 tracker entries and eight writeback slots per slice, per-line ordered
   lists, no NACK, parking with wake-up matched against passes in flight, and
-  age order on contended ways and buffers.
-- Five-stage tag pipeline over four tag banks, RRIP replacement (SRRIP,
+  age order on contended ways and buffers. Read data, completions and
+  writebacks leave in round-robin order among the entries.
+- Tag pipeline over four tag banks with pass arbitration in two cycles (a
+  pre-select and a grant) and four further stages, RRIP replacement (SRRIP,
   BRRIP, DRRIP with 32 leader sets per policy and a 10-bit selector), four
   class-of-service way masks that can change under traffic.
 - Up to 28 memory reads per slice, an eight-entry writeback buffer and a
@@ -165,19 +171,21 @@ runs each step.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Unloaded read hit, request to first data beat | 18 cycles | 15 cycles, both builds | `make test` (t_hit_latency) |
+| Unloaded read hit, request to first data beat | 18 cycles | 16 cycles, both builds | `make test` (t_hit_latency) |
 | Uniform random read hits, eight cores, share of port bandwidth | 80% | 92.2%, both builds | `make test` (t_uniform_hits) |
-| Uniform hits while a whole-cache clean runs | 80% | 91.8% inclusive, 92.3% non-inclusive | `make test` (t_maint_uniform_hits) |
-| Streaming misses, clean victims, share of both memory ports | 85% | 95.7%, both builds | `make test` (t_stream_clean) |
-| Streaming misses, dirty victims | 85% | 91.2% inclusive, 86.1% non-inclusive | `make test` (t_stream_dirty) |
-| Uniform hits with every clean eviction noisy | 80% | 84.1%, both builds | `make test` (t_compack_class) |
-| One slice sending hits to all eight cores, lines per cycle | none set (the test fails below 0.45) | 0.499, both builds | `make test` (t_ddat_fanout) |
-| Hits at about half of the ports' bandwidth, first-beat latency | none set | mean 17.0 cycles, worst 43 inclusive and 38 non-inclusive | `make test` (t_ddat_latency) |
-| One core fed by every slice, worst first-beat wait of a line | none set | 1,008 cycles inclusive, 952 non-inclusive (see known issues) | `make test` (t_ddat_hotspot) |
-| I/O reads, stream of full-line bursts, bytes per cycle | none set | 8.00 (25.0% of the port), both builds | `make test` (t_io_bandwidth) |
-| I/O writes, stream of full-line bursts, bytes per cycle | none set | 13.07 (40.8% of the port), both builds | `make test` (t_io_bandwidth) |
-| Whole-cache flush under saturating core and I/O traffic, cycles | the specification's walk bound (17.1 M inclusive, 31.2 M non-inclusive in the test) | 63,563 inclusive, 111,443 non-inclusive | `make test` (t_maint_flush_saturated) |
-| One-line range flush, cycles | none set | 73, both builds | `make test` (t_maint_range_addr) |
+| Uniform hits while a whole-cache clean runs | 80% | 91.9% inclusive, 92.0% non-inclusive | `make test` (t_maint_uniform_hits) |
+| Streaming misses, clean victims, share of both memory ports | 85% | 94.0%, both builds | `make test` (t_stream_clean) |
+| Streaming misses, dirty victims | 85% | 89.9% inclusive, 85.6% non-inclusive | `make test` (t_stream_dirty) |
+| Uniform hits with every clean eviction noisy | 80% | 82.7%, both builds | `make test` (t_compack_class) |
+| One slice sending hits to all eight cores, lines per cycle | none set (the test fails below 0.45) | 0.500, both builds | `make test` (t_ddat_fanout) |
+| Hits at about half of the ports' bandwidth, first-beat latency | none set | mean 17.9 cycles inclusive and 18.0 non-inclusive, worst 42 and 44 | `make test` (t_ddat_latency) |
+| One core fed by every slice, worst first-beat wait of a line | none set | 158 cycles inclusive, 172 non-inclusive | `make test` (t_ddat_hotspot) |
+| I/O reads, stream of full-line bursts, bytes per cycle | none set | 7.84 (24.5% of the port), both builds | `make test` (t_io_bandwidth) |
+| I/O writes, stream of full-line bursts, bytes per cycle | none set | 11.70 (36.6% of the port), both builds | `make test` (t_io_bandwidth) |
+| Flush under CompAcks in 43 to 47% of a slice's cycles, worst retirement | the specification's retirement bound (16,640 cycles in the test) | 384 cycles inclusive, 457 non-inclusive | `make test` (t_maint_flush_ackstorm) |
+| All traffic in one tag bank, WriteBacks and fills among reads, worst retirement | the specification's retirement bound (26,560 cycles in the test) | 814 cycles inclusive, 1,272 non-inclusive | `make test` (t_one_tag_bank) |
+| Whole-cache flush under saturating core and I/O traffic, cycles | the specification's walk bound (17.3 M inclusive, 30.8 M non-inclusive in the test) | 68,638 inclusive, 120,438 non-inclusive | `make test` (t_maint_flush_saturated) |
+| One-line range flush, cycles | none set | 143 inclusive, 73 non-inclusive | `make test` (t_maint_range_addr) |
 | Random regression, three tests, 50 seeds of 100,000 cycles in each build | every run passes | not run on this RTL; on the earlier RTL 96 of the 300 runs were made, seeds 1001 to 1016, and all passed (see known issues) | `make regress` |
 | Proofs | every task decides and passes | 37 of 37 pass | `make formal` |
 | Protocol, credit and pipeline models | every run passes | 10 of 10 runs pass | `make model` |
@@ -185,9 +193,9 @@ runs each step.
 | Cover points of the test plan | every point hit | not run on this RTL; 46 of 46 on the earlier RTL | `make coverage` (doc/coverage.rst) |
 | Metadata per LLC line, inclusive | 56 bits | 45 bits | by construction (doc/design.rst) |
 | Metadata per filter entry, non-inclusive | 44 bits | 42 bits | by construction (doc/design.rst) |
-| Flops per slice | under 8,000 | 7,548 inclusive, 7,892 non-inclusive | `make synth` |
-| Full design at 2.5 ns, slow corner, before buffering | no negative slack | worst slack -571.3 ps inclusive, -964.9 ps non-inclusive (missed) | `make synth` |
-| Full design at 2.5 ns, slow corner, after fan-out repair | no negative slack | worst slack -362.2 ps inclusive, -357.1 ps non-inclusive (missed) | `make synth` |
+| Flops per slice | under 8,000 | 7,545 inclusive, 7,889 non-inclusive | `make synth` |
+| Full design at 2.5 ns, slow corner, before buffering | no negative slack | worst slack -568.8 ps inclusive, -573.1 ps non-inclusive (missed) | `make synth` |
+| Full design at 2.5 ns, slow corner, after fan-out repair | no negative slack | worst slack -342.4 ps inclusive, -334.3 ps non-inclusive (missed) | `make synth` |
 | One slice at `SET_W = 5`, 2.5 ns, WC and BC corners | no negative slack | not run on this RTL; on the earlier RTL, inclusive: setup +88.6 ps WC, hold +2.9 ps BC worst; non-inclusive: setup +79.0 ps WC, hold +15.0 ps BC worst; both routed with no DRC violation, proved equal to the RTL and leaving reset with every control output known | `make pnr-all` (doc/layout.rst) |
 | Top-level tests on a synthesized netlist of the top at `SET_W = 5` | pass | not run on this RTL; on the earlier RTL t_smoke, t_hit_latency (15 cycles) and one t_random_shared seed pass in both builds | `make gate-test` (doc/layout.rst) |
 
@@ -203,61 +211,68 @@ present. Every other gap is listed with its reason.
   would need the entry's one writeback buffer entry. In the dirty stream test
   this is about 7% of filter victims.
 - Timing at 2.5 ns is not met. `make synth` on this RTL gives a worst slack
-  of -362.2 ps inclusive and -357.1 ps non-inclusive after fan-out repair,
-  and -571.3 and -964.9 ps before buffering (the release RTL gave -310.7 and
-  -265.7 ps after repair). After repair the worst paths by unit (inclusive,
-  non-inclusive) are: the tracker, from an entry's agent through the pick
-  of the I/O or maintenance retirement and the retirement vector into the
-  other entries' state (-362.2, -356.5 ps); the pass arbiter, from the S1
-  line through the same-set check, the eligibility, the class split and the
-  40-way round-robin into the granted pass's registers (-345.7, -357.1 ps);
-  and the replacement selector from the decide stage's RRPV row (-243.1 ps
-  non-inclusive). Before buffering the worst non-inclusive path is the
-  memory port's read ID register, one flop driving the tracker's entry
-  decode and the buffer's poison flags in four slices. Synthesis moves by
-  more than 100 ps between runs on equal logic: the RTL that
-  `make -C formal equiv-rev` proved equal to the one before it gave -420.1
-  and -486.8 ps after repair where that one had given -427.1 and -322.4 ps.
-  Two rounds of restructuring were made for timing: one-hot retirement and
-  list checks, queue sizes in counters, the set count and the write stage's
-  wait state looked up in decide, same-set blocked bits registered a cycle
-  ahead, the grant fields as OR trees, the walker's scan grant registered,
-  and the read-data match's grant registered (the fabric meets timing).
-  Copies of the S1 set for the arbiter's compares were tried and made it
-  worse. The next steps would be to split pass arbitration into a
-  pre-select and a grant cycle, to register the retirement pick, and to
-  register the read response at the slice input, as the plan's timing
-  section describes.
+  of -342.4 ps inclusive and -334.3 ps non-inclusive after fan-out repair,
+  and -568.8 and -573.1 ps before buffering (the RTL before the two-cycle
+  arbitration gave -362.2 and -357.1 ps after repair). After repair the
+  worst paths by unit (inclusive, non-inclusive) are: the pass arbiter's
+  pre-select, from the candidate's set and valid bit through the set
+  compares, the bank rules, the class priority and the 40-way round-robin
+  into the candidate register (-342.4, -334.3 ps); the tracker, from a snoop
+  response or an entry's agent into other entries' state (-198.7,
+  -310.7 ps); the replacement selector (-287.9 ps non-inclusive); the
+  memory handler's writeback lines and fence marks behind the tracker's
+  round-robin send pick (-209.3, -190.0 ps); the fabric's completion credit
+  counters behind the round-robin completion pick (-7.7, -33.9 ps); and the
+  walker (-6.3 ps inclusive). This is the third structure tried for the
+  arbiter and the retirement pick, after two rounds of local restructuring
+  (one-hot retirement and list checks, queue sizes in counters, same-set
+  blocked bits a cycle ahead, the grant fields as OR trees, the walker's
+  scan grant and the read-data match's grant registered). The two-cycle
+  arbitration, the registered retirement pick, the registered read
+  completion and the single candidate mask were each taken as the
+  architecture describes them, and the figures above are the best of this
+  RTL. The next steps would be to move the candidate's set mux and the
+  class choice out of the pre-select's serial path, and to register the
+  senders' picks as the retirement pick is. Synthesis moves by more than
+  100 ps between runs on equal logic (doc/layout.rst, "Synthesis of the
+  full design").
 - At 32 sets the snoop filter is built from flops, so `make pnr` places no
   filter macro of the full size. The layout passes at 2.5 ns while the full
   design does not, because the slice's ports are timed against fixed
   external delays.
 - `make gate-test` runs without the bound checkers, whose modules are gone
   from the netlist.
-- Five mutant rows survive because they are proved equivalent, and none is
+- Five mutant rows survive because they are proved equivalent, and one is
   waived. M021, M035 and M038 write the value their line already writes
   (the drawing script no longer offers such a fault), M027 changes a reset
   value that is rewritten before any read, and M048 reaches only a tie-off
   of the inclusive build. Each proof is a task of `make -C formal equiv`.
   Drawn rows stay in the table, so real faults on the lines next to the
   first three were added as new rows (M093, M099 and M103), and tests kill
-  them.
+  them. M039 (the non-inclusive action table's lock of the way that a dirty
+  ReadShared answer is written into) is waived: with the fault the way is
+  unlocked only between the home pass and its VICT pass, which locks it
+  again, and no test was found that makes another pass write or victimize
+  the way in that window. It is not proved equivalent, and a test for that
+  window is missing.
 - `make formal` as a whole is not in CI. `make formal-quick` in CI runs the
   28 tasks that decide in seconds, three mutant proofs among them. On this
-  RTL all 37 tasks passed in one run at a load average near 13, the longest
-  in 262 s (the I/O read order). At a load near 60 five of them have hit
-  the 600 s limit before.
+  RTL all 37 tasks passed in one run beside the test command, the longest
+  in 161 s (the fabric's upstream data). At a load near 60 five of them
+  have hit the 600 s limit before.
 - `make pnr`, `make gate-test`, `make coverage` and `make regress` were not
   run on this RTL. Their rows give the figures of the RTL before the shared
-  decode unit of the action tables and the two waiting-order fixes. The
-  decode unit and the tidying that came with it are proved to change no
-  logic of either build's slice (`make -C formal equiv-rev`), but the two
-  fixes change the tracker and the non-inclusive action table on purpose,
-  so these four targets must run again before their figures can stand for
-  this RTL. The new tests of this RTL (t_corner_*, t_crossed_evictions,
-  t_io_ecc_uncorr, t_maint_ecc_uncorr, t_maint_events,
-  t_order_snpq_set_leave and t_order_set_rejoin) are in no coverage or
-  regression figure.
+  decode unit of the action tables, the waiting-order fixes and the timing
+  changes, which change the tag pipeline, the tracker, the memory handler,
+  the data buffer and the read-data match on purpose, so these four targets
+  must run again before their figures can stand for this RTL. The tests
+  added since then (t_corner_*, t_crossed_evictions, t_io_ecc_uncorr,
+  t_maint_ecc_uncorr, t_maint_events, t_order_snpq_set_leave,
+  t_order_set_rejoin, t_one_tag_bank, t_mask_lock_align, t_retire_reuse,
+  t_maint_flush_ackstorm, t_held_writes, t_filter_io_read_dropped,
+  tb_tracker_align and tb_tracker_send) are in no coverage or regression
+  figure, and they have not been built in Verilator, which the coverage run
+  uses.
 - `make coverage` was run on the earlier RTL in parts rather than as one
   command, because each of its two top-level Verilator builds takes most of
   an hour. The two builds were made with the script's own Verilator
@@ -282,7 +297,9 @@ present. Every other gap is listed with its reason.
   two cores, each in a run of its own, and checks one clean or flush
   transaction on the line rather than the walk. The credit model has two
   lines and two cores. The pipeline model is cut to one bank, no replacement
-  policy and a one-way filter. The credit model's counterexample is
+  policy and a one-way filter, and its two-cycle arbitration leaves out the
+  registered retirement pick, the writebacks' share and yield, the scan's
+  patience rule and the command-slot rule (doc/models.rst). The credit model's counterexample is
   replayed at the ports by t_crossed_evictions, which an L2 model under
   the old rule deadlocks.
 - A walk by address issues a maintenance transaction for every line of the
@@ -311,11 +328,6 @@ present. Every other gap is listed with its reason.
   (850), hyl_slice.v (720) and hyl_slice_pipe.v (630) are still over
   600 lines, mostly port lists, wire declarations and instance connections.
   The tracker's logic is about 500 lines.
-- Within one slice, complete lines for the same destination are sent lowest
-  tracker entry first, so with one core fed by every slice a line can wait
-  about a thousand cycles behind younger lines of lower entries
-  (t_ddat_hotspot). The specification leaves that order free and bounds the
-  wait only by the retirement bound.
 - Every t_order_* test passes in both builds, and no test shows a
   retirement past the bound. Non-inclusive WriteBacks whose dirty victims
   wait for the victim writer while it serves another WriteBack park on
@@ -328,26 +340,29 @@ present. Every other gap is listed with its reason.
   the tail. t_order_snpq_set_leave and t_order_set_rejoin were written for
   them and pass in both builds. Whether they reach the suspected paths was
   not checked.
-- Left from the reading of the RTL before release: the write stage writes
-  the tags and the data array even for a pass that it holds back for a
-  writeback buffer entry or a snoop queue place. In the non-inclusive build
-  the demand fill with own snoops and the dirty SnpShared home pass can be
-  held so, and they write the same tag and data again when they come back.
-  We believe this is harmless but have not proved it. The tag width, the
-  slice number and the scan field positions are computed in four to six
-  files each, the tracker writes one lowest-bit pick four times and keeps
-  some alias wires, and the read-data match's credit count assumes two
-  credits a line.
-- One mutant row was removed because its line is gone (the drawn response
-  id of the tracker's response sender).
-- Faults tried while drawing rows that no test catches and that were left
-  out of the table: clearing the decide stage's set-wait flag
-  (hyl_tag_lookup) survives tb_tracker, t_same_set_arrivals,
-  t_set_storm and t_order_set_ways in both builds, and a wrong bank bit
-  in the arbiter's grant survives tb_tracker, t_smoke and
-  t_uniform_hits. Whether either is equivalent is not known. Two faults of
-  the read-data match were shown by argument, by the match's proofs run on
-  the faulty copy and by a random run to change nothing at its ports.
+- Twelve mutant rows were removed because their lines are gone: the drawn
+  response id of the tracker's response sender, and, with the timing
+  changes, M028, M055, M058 and M065 (the tracker's hand-written picks),
+  M070 to M072 and M074 (the one-cycle arbiter's blocked bits and grant
+  fields), M076 (the front's line mux over the grant), M079 (the candidate
+  mask, which moved to S1) and M087 (the match's credit update). The faults
+  tried earlier and left out of the table (the decide stage's set-wait
+  flag, a wrong bank bit of the arbiter) are now rows M119 and M120, and
+  tests kill them.
+- The memory handler and the data buffer each register the same seven bits
+  of the memory read completion, because the handler's register is not
+  wired to the buffer. Merging them would save seven flops a slice.
+- t_maint_flush_ackstorm gives each slice a CompAck in 43 to 47% of its
+  cycles, not in every cycle, because read hits give a slice at most one
+  CompAck every two cycles. The registered retirement pick's patience rule
+  under a CompAck in every cycle is checked by the tracker checker's bound
+  assertion (65 cycles) in every test but reached by no test.
+- tb_tracker_align copies its slice harness from tb_tracker and runs
+  the inclusive build only. A Comp or WbAck waits for its entry's commit by
+  the RTL's own rule, and only read data is checked against the commit by a
+  test.
+- The non-inclusive dirty stream figure (85.6%) is 0.6 points above its
+  target, and it was 86.1% before the two-cycle arbitration.
 - The bound checkers take 40 to 50% of the simulator's user time and up to
   about 0.6 GB of its memory in a top-level run (t_stream_dirty inclusive,
   22 s without them and 37 s with them; t_maint_flush_saturated
