@@ -316,14 +316,11 @@ present. Every other gap is listed with its reason.
 - The whole-cache flush and threshold tests run one to five minutes each,
   because a walk by sets makes 16,384 or 28,672 visits a slice. The test
   command (the CI script on a clean clone of this tree, before the last
-  documentation commits) passed in 31 minutes, with six test jobs
-  (JOBS=6) while two synthesis runs shared the eight cores: lint and the
-  229 tests (none expected to fail), elab, the 96 mutant rows (91 killed,
-  and the five proved rows survived as equivalent) and formal-quick (28 of
-  28). Its time with all eight cores on a free machine was not measured,
-  and the CI run of the previous tree took 29.5 minutes, so the
-  30-minute aim is at best just met. The bound checkers take 40 to 50% of
-  a top-level test's simulation time (see below).
+  documentation commits and the run-time file) passed in 27.3 minutes on a
+  free machine with all eight cores: lint, the 245 tests (none expected to
+  fail), elab, the 102 mutant rows (96 killed, the five proved rows and the
+  waived M039 survived) and formal-quick (28 of 28). The bound checkers take
+  40 to 50% of a top-level test's simulation time (see below).
 - After the split, hyl_tracker.v (about 1,000 lines), hyl_tag_pipe.v
   (850), hyl_slice.v (720) and hyl_slice_pipe.v (630) are still over
   600 lines, mostly port lists, wire declarations and instance connections.
