@@ -166,22 +166,20 @@ a define that only this target gives. Product synthesis never sees it. The
 testbench's wait for the end of initialization follows its ``SET_W``
 parameter, which the target sets to the netlist's 32 sets.
 
-``make gate-test`` on the RTL before the action tables' shared decode unit
-and the two waiting-order fixes gave these results, on a machine shared with
-the layout and the test suite:
+``make gate-test`` on the current RTL gave these results, on an otherwise
+idle machine:
 
 ================================  =====================  ======================
 Figure                            Inclusive              Non-inclusive
 ================================  =====================  ======================
-Cells of the top after synthesis  1,432,535              1,920,859
-Flops of the top                  313,459                423,243
-Synthesis CPU time, peak memory   576 s, 4.4 GB          947 s, 5.4 GB
-``t_smoke`` (seed 1)              passed, 186 s          passed, 49 s
-``t_hit_latency`` (seed 1)        passed, 305 s, 15      passed, 141 s, 15
+Cells of the top after synthesis  1,436,397              1,931,611
+Flops of the top                  313,362                423,148
+Synthesis CPU time                352 s                  477 s
+``t_smoke`` (seed 1)              passed, 8 s            passed, 14 s
+``t_hit_latency`` (seed 1)        passed, 18 s, 16       passed, 25 s, 16
                                   cycles                 cycles
-``t_random_shared``               seed 21: passed, 357   seed 22: passed, 252
-                                  s                      s
-Commits checked by the model      1,387                  1,381
+``t_random_shared``               seed 21: passed, 42 s  seed 22: passed, 54 s
+Commits checked by the model      1,573                  1,606
 ================================  =====================  ======================
 
 The target is outside CI, because its two builds take about 17 minutes on a

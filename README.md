@@ -51,7 +51,7 @@ the replacement candidates are registered as one mask, a pass that the
 write stage holds back writes nothing, and a fill's first beat no longer
 leaves the slice before its commit. `make lint`, `make test`, `make elab`,
 `make mutants`, `make formal-quick`, `make formal`, `make model` and
-`make synth` were run on this RTL. `make pnr`, `make gate-test`,
+`make synth` and `make gate-test` were run on this RTL. `make pnr`,
 `make coverage` and `make regress` were not, and their rows give the
 figures of an earlier RTL. What does not work, what misses its target and
 what was not run on this RTL is listed under Known issues. The clock at
@@ -197,7 +197,7 @@ runs each step.
 | Full design at 2.5 ns, slow corner, before buffering | no negative slack | worst slack -568.8 ps inclusive, -573.1 ps non-inclusive (missed) | `make synth` |
 | Full design at 2.5 ns, slow corner, after fan-out repair | no negative slack | worst slack -342.4 ps inclusive, -334.3 ps non-inclusive (missed) | `make synth` |
 | One slice at `SET_W = 5`, 2.5 ns, WC and BC corners | no negative slack | not run on this RTL; on the earlier RTL, inclusive: setup +88.6 ps WC, hold +2.9 ps BC worst; non-inclusive: setup +79.0 ps WC, hold +15.0 ps BC worst; both routed with no DRC violation, proved equal to the RTL and leaving reset with every control output known | `make pnr-all` (doc/layout.rst) |
-| Top-level tests on a synthesized netlist of the top at `SET_W = 5` | pass | not run on this RTL; on the earlier RTL t_smoke, t_hit_latency (15 cycles) and one t_random_shared seed pass in both builds | `make gate-test` (doc/layout.rst) |
+| Top-level tests on a synthesized netlist of the top at `SET_W = 5` | pass | t_smoke, t_hit_latency (16 cycles) and one t_random_shared seed pass in both builds | `make gate-test` (doc/layout.rst) |
 
 ## Known issues
 
@@ -260,11 +260,11 @@ present. Every other gap is listed with its reason.
   RTL all 37 tasks passed in one run beside the test command, the longest
   in 161 s (the fabric's upstream data). At a load near 60 five of them
   have hit the 600 s limit before.
-- `make pnr`, `make gate-test`, `make coverage` and `make regress` were not
-  run on this RTL. Their rows give the figures of the RTL before the shared
+- `make pnr`, `make coverage` and `make regress` were not run on this
+  RTL. Their rows give the figures of the RTL before the shared
   decode unit of the action tables, the waiting-order fixes and the timing
   changes, which change the tag pipeline, the tracker, the memory handler,
-  the data buffer and the read-data match on purpose, so these four targets
+  the data buffer and the read-data match on purpose, so these three targets
   must run again before their figures can stand for this RTL. The tests
   added since then (t_corner_*, t_crossed_evictions, t_io_ecc_uncorr,
   t_maint_ecc_uncorr, t_maint_events, t_order_snpq_set_leave,
