@@ -50,7 +50,7 @@ round-robin, the memory read completion is registered at the slice input,
 the replacement candidates are registered as one mask, a pass that the
 write stage holds back writes nothing, and a fill's first beat no longer
 leaves the slice before its commit. `make lint`, `make test`, `make elab`,
-`make mutants`, `make formal-quick`, `make formal`, `make model` and
+`make mutants`, `make formal-quick`, `make formal`, `make model`,
 `make synth` and `make gate-test` were run on this RTL. `make pnr`,
 `make coverage` and `make regress` were not, and their rows give the
 figures of an earlier RTL. What does not work, what misses its target and
