@@ -2596,6 +2596,7 @@ module tb_top #(
   `include "tb_tests_timing.svh"
   `include "tb_tests_held.svh"
   `include "tb_tests_filter_paths.svh"
+  `include "tb_tests_reach.svh"
 
   // Test selection
 
@@ -2740,6 +2741,7 @@ module tb_top #(
       "t_maint_flush_ackstorm": t_maint_flush_ackstorm();
       "t_held_writes":         t_held_writes();
       "t_filter_io_read_dropped": t_filter_io_read_dropped();
+      "t_reach_held_way":      t_reach_held_way();
       default:              $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();
