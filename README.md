@@ -270,7 +270,7 @@ present. Every other gap is listed with its reason.
   t_maint_ecc_uncorr, t_maint_events, t_order_snpq_set_leave,
   t_order_set_rejoin, t_one_tag_bank, t_mask_lock_align, t_retire_reuse,
   t_maint_flush_ackstorm, t_held_writes, t_filter_io_read_dropped,
-  tb_tracker_align and tb_tracker_send) are in no coverage or regression
+  t_reach_held_way, tb_tracker_align and tb_tracker_send) are in no coverage or regression
   figure, and they have not been built in Verilator, which the coverage run
   uses.
 - `make coverage` was run on the earlier RTL in parts rather than as one
@@ -287,7 +287,15 @@ present. Every other gap is listed with its reason.
   holds an LLC way. t_corner_maint_wait, t_corner_upgrade_wait and
   t_corner_filter_wait were written from the specification for these
   meetings and pass, but a probe in a copy of the RTL showed that none of
-  the three pieces is reached by them or by t_cover_noninc.
+  the three pieces is reached by them or by t_cover_noninc. On this RTL
+  t_reach_held_way reaches the third piece (eight times a run, an I/O write
+  whose I/O mask moved while it held its way), as a probe in a copy of the
+  RTL showed. The other two cannot be reached, by reading the RTL: every
+  request and maintenance entry joins its line's list when it is allocated,
+  so a request pass is always its line's head, and an Upgrade that is
+  answered with Comp never comes back to decide or to a fill pass with a
+  filter state. Both pieces are still in the RTL, where they should be
+  removed, and the design description does not yet say why they are dead.
 - `make regress` made 96 of its 300 runs on the earlier RTL, seeds 1001 to
   1016 of every test and build, and all 96 passed. It was run in parts,
   each stopped for time. At about two minutes of one core for each run,
