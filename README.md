@@ -270,9 +270,9 @@ present. Every other gap is listed with its reason.
   t_maint_ecc_uncorr, t_maint_events, t_order_snpq_set_leave,
   t_order_set_rejoin, t_one_tag_bank, t_mask_lock_align, t_retire_reuse,
   t_maint_flush_ackstorm, t_held_writes, t_filter_io_read_dropped,
-  t_reach_held_way, tb_tracker_align and tb_tracker_send) are in no coverage or regression
-  figure, and they have not been built in Verilator, which the coverage run
-  uses.
+  t_reach_held_way, tb_tracker_align and tb_tracker_send) are in no
+  coverage or regression figure, and they have not been built in Verilator,
+  which the coverage run uses.
 - `make coverage` was run on the earlier RTL in parts rather than as one
   command, because each of its two top-level Verilator builds takes most of
   an hour. The two builds were made with the script's own Verilator
