@@ -323,10 +323,9 @@ present. Every other gap is listed with its reason.
   and commit passes sometimes reserve a data bank they do not use.
 - The whole-cache flush and threshold tests run one to five minutes each,
   because a walk by sets makes 16,384 or 28,672 visits a slice. The test
-  command (the CI script on a clean clone of this tree, before the last
-  documentation commits and the run-time file) passed in 27.3 minutes on a
-  free machine with all eight cores: lint, the 245 tests (none expected to
-  fail), elab, the 102 mutant rows (96 killed, the five proved rows and the
+  command (the CI script on a clean clone of this tree, before its last
+  documentation commit) passed in 27.2 minutes on a free machine with all
+  eight cores: lint, the 248 tests (none expected to fail), elab, the 102 mutant rows (96 killed, the five proved rows and the
   waived M039 survived) and formal-quick (28 of 28). The bound checkers take
   40 to 50% of a top-level test's simulation time (see below).
 - After the split, hyl_tracker.v (about 1,000 lines), hyl_tag_pipe.v
