@@ -90,13 +90,20 @@ State        Meaning
 ``ACTIVE``   Running, in phase ``SNOOP``, ``MISS`` or ``GRANTED``
 ===========  ===============================================================
 
-An entry joins its line's list at its first pass. In the first SRAM cycle
-(S1) its line is compared with the tail of each list (40 comparators of 42
-bits). With no tail, or a tail that retires in that very cycle, the entry is
-the line's head and the pass goes on. Otherwise it becomes the new tail, its
-pass ends as a no-operation, and it waits in ``LINE`` until its predecessor
-retires. A request retires on its CompAck, an I/O write once its IoDone has
-left, and a writeback slot at its commit.
+A request, an I/O transaction or a maintenance transaction joins its line's
+list when it is allocated, and a WriteBack or EvictClean joins at its first
+pass. For an eviction, the first SRAM cycle (S1) compares its line with the
+tail of each list (40 comparators of 42 bits). With no tail, or a tail that
+retires in that very cycle, the entry is the line's head and the pass goes
+on. Otherwise it becomes the new tail, its pass ends as a no-operation, and
+it waits in ``LINE`` until its predecessor retires. An entry allocated
+behind a tail waits in ``LINE`` from the start and asks for no pass until it
+is the head, so a ``REQ`` pass always reaches the action tables as its
+line's head. Neither table tests the head bit on a ``REQ`` pass, and the tag
+pipeline's checker asserts that it is set.
+
+A request retires on its CompAck, an I/O write once its IoDone has left, and
+a writeback slot at its commit.
 
 The retirements of a cycle are formed as one bit per id: a CompAck, a
 writeback slot release, and the I/O or maintenance retirement. A tail that
@@ -438,7 +445,7 @@ MISS      Victim way locked, memory read queued, victim handling started,
           phase ``MISS``
 PARK      Entry waits in a queue (``a_retry_ok`` marks retryable reasons)
 DONE      Victim data is in the buffer, or the presence fix is done
-NOP       Not the line's head, the entry waits in its line list
+NOP       An eviction that is not its line's head waits in its line list
 ========  ====================================================================
 
 Both builds' tables take the requester and presence decode from

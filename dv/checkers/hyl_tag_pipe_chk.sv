@@ -37,6 +37,7 @@ module hyl_tag_pipe_chk #(
     input logic                      initializing,
     input logic [               3:0] tag_we,
     input logic [   `HYL_PASS_W-1:0] d_kind,
+    input logic                      d_head,
     input logic                      d_snp_data,
     input logic                      d_snp_dirty,
     input logic [               1:0] d_sf_state,
@@ -155,6 +156,13 @@ module hyl_tag_pipe_chk #(
       d_valid_reg && (d_kind == PASS_REQ) |-> d_sf_state != SF_EVICT)
   else $error("hyl_tag_pipe: request pass of an entry in the middle of a filter eviction");
 
+  // Requests and maintenance transactions join their line's list when they
+  // are allocated and ask for passes only at its head, so the action tables
+  // never see a request pass behind another entry of its line
+  a_request_pass_is_head :
+  assert property (@(posedge clk) disable iff (rst) d_valid_reg && (d_kind == PASS_REQ) |-> d_head)
+  else $error("hyl_tag_pipe: request pass of entry %0d that is not its line's head", d_id);
+
   a_victim_data_placed :
   assert property (@(posedge clk) disable iff (rst)
       d_valid_reg && (d_kind == PASS_FILL) && (d_sf_state == SF_EVICT) |-> a_llc_write == d_sf_own_in_llc)
@@ -233,6 +241,7 @@ bind hyl_tag_pipe hyl_tag_pipe_chk #(
     .initializing    (u_write.initializing),
     .tag_we          (tag_we),
     .d_kind          (d_kind),
+    .d_head          (d_head),
     .d_snp_data      (d_snp_data),
     .d_snp_dirty     (d_snp_dirty),
     .d_sf_state      (d_sf_state),

@@ -256,9 +256,7 @@ module hyl_coh_engine #(
 
         case (d_kind)
           `HYL_PASS_REQ: begin
-            if (!d_head) begin
-              a_act = `HYL_ACT_NOP;
-            end else if (d_hit && d_hit_locked) begin
+            if (d_hit && d_hit_locked) begin
               // The line is a victim being replaced or back-invalidated
               a_act      = `HYL_ACT_PARK;
               a_retry_ok = 1'b1;

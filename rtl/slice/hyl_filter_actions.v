@@ -271,9 +271,7 @@ module hyl_filter_actions (
     case (d_kind)
       `HYL_PASS_REQ: begin
         if (!is_maint) begin
-          decide = d_head;
-        end else if (!d_head) begin
-          a_act = `HYL_ACT_NOP;
+          decide = 1'b1;
         end else if ((d_hit && d_hit_locked) || (d_sf_hit && d_sf_hit_locked)) begin
           a_act      = `HYL_ACT_PARK;
           a_retry_ok = 1'b1;
