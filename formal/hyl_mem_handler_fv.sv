@@ -55,9 +55,6 @@ module hyl_mem_handler_fv #(
   end
 
   wire                        rd_ready;
-  wire                        rd_done_valid;
-  wire  [   `HYL_ENTRY_W-1:0] rd_done_entry;
-  wire                        rd_done_err;
   wire                        wb_alloc_ready;
   wire  [      `HYL_WB_W-1:0] wb_alloc_index;
   wire                        wb_idle;
@@ -89,6 +86,17 @@ module hyl_mem_handler_fv #(
     end
   end
 
+  // The buffer's completion of the read data taken in the cycle before
+  logic                       rd_done_valid_reg;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      rd_done_valid_reg <= 1'b0;
+    end else begin
+      rd_done_valid_reg <= buf_wr_valid && buf_wr_ready;
+    end
+  end
+
   hyl_mem_handler #(
       .MAX_READS(MAX_READS)
   ) dut (
@@ -98,9 +106,7 @@ module hyl_mem_handler_fv #(
       .rd_ready         (rd_ready),
       .rd_entry         (rd_entry),
       .rd_line          (rd_line),
-      .rd_done_valid    (rd_done_valid),
-      .rd_done_entry    (rd_done_entry),
-      .rd_done_err      (rd_done_err),
+      .rd_done_valid    (rd_done_valid_reg),
       .wb_alloc_ready   (wb_alloc_ready),
       .wb_alloc_index   (wb_alloc_index),
       .wb_alloc_valid   (wb_alloc_valid),
@@ -150,13 +156,9 @@ module hyl_mem_handler_fv #(
 
   // The data taken in the cycle before
   logic rdata_taken_reg;
-  logic [`HYL_ENTRY_W-1:0] rdata_taken_id_reg;
-  logic rdata_taken_err_reg;
 
   always_ff @(posedge clk) begin
-    rdata_taken_reg     <= !rst && rdata_take;
-    rdata_taken_id_reg  <= s_mem_rdata_id;
-    rdata_taken_err_reg <= s_mem_rdata_err;
+    rdata_taken_reg <= !rst && rdata_take;
   end
 
   // ---------------------------------------------------------------------------
@@ -496,9 +498,8 @@ module hyl_mem_handler_fv #(
   end
 
   // ---------------------------------------------------------------------------
-  // Read data goes to the entry's slot at once, and its completion follows one
-  // cycle later from the handler's register, once for every beat taken. The
-  // port's ready is the buffer's and nothing else.
+  // Read data goes to the entry's slot at once, and the port's ready is the
+  // buffer's and nothing else.
 
   always_comb begin
     if (!rst) begin
@@ -506,10 +507,6 @@ module hyl_mem_handler_fv #(
       assert ((buf_wr_valid == s_mem_rdata_valid) && (buf_wr_slot == {1'b0, s_mem_rdata_id}) &&
               (buf_wr_err == s_mem_rdata_err) && (buf_wr_data == s_mem_rdata));
       a_rdata_ready : assert (s_mem_rdata_ready == buf_wr_ready);
-      a_done_after_data : assert (rd_done_valid == rdata_taken_reg);
-      a_done_entry :
-      assert (!rd_done_valid || ((rd_done_entry == rdata_taken_id_reg) &&
-                                 (rd_done_err == rdata_taken_err_reg)));
     end
   end
 

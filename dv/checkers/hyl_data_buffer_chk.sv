@@ -13,6 +13,9 @@ module hyl_data_buffer_chk (
     input logic [    `HYL_SLOT_W-1:0] mem_wr_slot,
     input logic [`HYL_MEM_DATA_W-1:0] mem_wr_data,
     input logic                       mem_wr_err,
+    input logic                       mem_done_valid,
+    input logic [   `HYL_ENTRY_W-1:0] mem_done_slot,
+    input logic                       mem_done_err,
     input logic                       core_wr_valid,
     input logic                       core_wr_ready,
     input logic [    `HYL_SLOT_W-1:0] core_wr_slot,
@@ -223,6 +226,31 @@ module hyl_data_buffer_chk (
         out_err_expected
     );
 
+
+  // Completion of a memory write, one cycle after its data
+  logic                    mem_wr_taken;
+  logic [`HYL_ENTRY_W-1:0] mem_wr_taken_slot;
+  logic                    mem_wr_taken_err;
+
+  always_ff @(posedge clk) begin
+    mem_wr_taken      <= !rst && mem_wr_grant;
+    mem_wr_taken_slot <= mem_wr_slot[`HYL_ENTRY_W-1:0];
+    mem_wr_taken_err  <= mem_wr_err;
+  end
+
+  a_mem_done :
+  assert property (@(posedge clk) disable iff (rst)
+      mem_done_valid == mem_wr_taken &&
+      (!mem_done_valid || mem_done_slot == mem_wr_taken_slot && mem_done_err == mem_wr_taken_err))
+  else
+    $error(
+        "hyl_data_buffer: memory write done %b for slot %0d, data was %b for slot %0d",
+        mem_done_valid,
+        mem_done_slot,
+        mem_wr_taken,
+        mem_wr_taken_slot
+    );
+
 endmodule
 
 bind hyl_data_buffer hyl_data_buffer_chk u_hyl_data_buffer_chk (
@@ -237,6 +265,9 @@ bind hyl_data_buffer hyl_data_buffer_chk u_hyl_data_buffer_chk (
     .mem_wr_slot      (mem_wr_slot),
     .mem_wr_data      (mem_wr_data),
     .mem_wr_err       (mem_wr_err),
+    .mem_done_valid   (mem_done_valid),
+    .mem_done_slot    (mem_done_slot),
+    .mem_done_err     (mem_done_err),
     .core_wr_valid    (core_wr_valid),
     .core_wr_ready    (core_wr_ready),
     .core_wr_slot     (core_wr_slot),

@@ -9,8 +9,6 @@ module hyl_mem_handler_chk (
     input logic [`HYL_ENTRY_W-1:0] rd_entry,
     input logic [ `HYL_LINE_W-1:0] rd_line,
     input logic                    rd_done_valid,
-    input logic [`HYL_ENTRY_W-1:0] rd_done_entry,
-    input logic                    rd_done_err,
     input logic                    wb_alloc_ready,
     input logic [   `HYL_WB_W-1:0] wb_alloc_index,
     input logic                    wb_alloc_valid,
@@ -65,6 +63,16 @@ module hyl_mem_handler_chk (
 
   wire                          rd_take = rd_valid && rd_ready;
   wire                          rdata_take = s_mem_rdata_valid && s_mem_rdata_ready;
+
+  // Data taken, a cycle late as the completion sees it
+  logic                    rdata_taken;
+  logic [`HYL_ENTRY_W-1:0] rdata_taken_id;
+
+  always_ff @(posedge clk) begin
+    rdata_taken    <= !rst && rdata_take;
+    rdata_taken_id <= s_mem_rdata_id;
+  end
+
   wire                          wr_take = m_mem_wr_valid && m_mem_wr_ready;
 
   logic                         rd_line_written;
@@ -125,7 +133,7 @@ module hyl_mem_handler_chk (
       if (s_mem_wresp_valid && int'(s_mem_wresp_id) < PEND) pend_valid[s_mem_wresp_id] <= 1'b0;
       reads_out <= reads_out + int'(rd_take) - int'(rdata_take);
       if (rd_take) read_busy[rd_entry] <= 1'b1;
-      if (rd_done_valid) read_busy[rd_done_entry] <= 1'b0;
+      if (rd_done_valid) read_busy[rdata_taken_id] <= 1'b0;
       if (rd_take) read_due[rd_entry] <= 1'b1;
       if (rdata_take) read_due[s_mem_rdata_id] <= 1'b0;
     end
@@ -217,31 +225,11 @@ module hyl_mem_handler_chk (
   else $error("hyl_mem_handler: write offered without buffer data");
 
   // Completion, one cycle after the data, once for every beat taken
-  logic                    rdata_taken;
-  logic [`HYL_ENTRY_W-1:0] rdata_taken_id;
-  logic                    rdata_taken_err;
-
-  always_ff @(posedge clk) begin
-    rdata_taken     <= !rst && rdata_take;
-    rdata_taken_id  <= s_mem_rdata_id;
-    rdata_taken_err <= s_mem_rdata_err;
-  end
-
   a_done_after_data :
   assert property (@(posedge clk) disable iff (rst) rd_done_valid == rdata_taken)
   else
     $error(
         "hyl_mem_handler: read done %b one cycle after data taken %b", rd_done_valid, rdata_taken
-    );
-
-  a_done_entry :
-  assert property (@(posedge clk) disable iff (rst)
-      rd_done_valid |-> rd_done_entry == rdata_taken_id && rd_done_err == rdata_taken_err)
-  else
-    $error(
-        "hyl_mem_handler: read done for entry %0d, data was for entry %0d",
-        rd_done_entry,
-        rdata_taken_id
     );
 
   // The port is held back by the buffer alone
@@ -267,8 +255,6 @@ bind hyl_mem_handler hyl_mem_handler_chk u_hyl_mem_handler_chk (
     .rd_entry         (rd_entry),
     .rd_line          (rd_line),
     .rd_done_valid    (rd_done_valid),
-    .rd_done_entry    (rd_done_entry),
-    .rd_done_err      (rd_done_err),
     .wb_alloc_ready   (wb_alloc_ready),
     .wb_alloc_index   (wb_alloc_index),
     .wb_alloc_valid   (wb_alloc_valid),

@@ -4,8 +4,8 @@
 // one-entry stage and waits there while its line is being written (in a sent
 // writeback entry or in the pending-write list), and its data goes straight
 // into the entry's buffer slot, while the tracker hears of it one cycle later
-// from a register. The offer to the port is a flop, so a read's line is
-// checked one cycle ahead of its offer. Sent writebacks leave in send
+// from the buffer's register. The offer to the port is a flop, so a read's
+// line is checked one cycle ahead of its offer. Sent writebacks leave in send
 // order: the data is read from the buffer and offered to the port in the next
 // cycle, and the offer is repeated until the port takes it. A written line
 // then stays in the pending-write list, by a partial address, until its
@@ -21,9 +21,7 @@ module hyl_mem_handler #(
     output wire                    rd_ready,
     input  wire [`HYL_ENTRY_W-1:0] rd_entry,
     input  wire [ `HYL_LINE_W-1:0] rd_line,
-    output wire                    rd_done_valid,
-    output wire [`HYL_ENTRY_W-1:0] rd_done_entry,
-    output wire                    rd_done_err,
+    input  wire                    rd_done_valid,
 
     // Writeback buffer
     output wire                   wb_alloc_ready,
@@ -113,9 +111,6 @@ module hyl_mem_handler #(
   reg [`HYL_LINE_W-1:0] rd_out_line_reg;
   reg [READ_COUNT_W-1:0] rd_count_reg;
   reg [READ_COUNT_W-1:0] rd_count_next;
-  reg rd_done_valid_reg;
-  reg [`HYL_ENTRY_W-1:0] rd_done_entry_reg;
-  reg rd_done_err_reg;
 
   wire [`HYL_LINE_W-1:0] rd_check_line = rd_out_valid_reg ? rd_out_line_reg : rd_line;
 
@@ -318,7 +313,6 @@ module hyl_mem_handler #(
   wire rd_hazard = (|rd_wb_match) || (|rd_pend_match) || wb_send_valid;
 
   // Read issue
-  wire rd_data_take = s_mem_rdata_valid && buf_wr_ready;
   wire rd_take = rd_valid && rd_ready;
 
   assign rd_ready = !rd_out_valid_reg && (rd_count_reg != READ_LIMIT);
@@ -348,12 +342,14 @@ module hyl_mem_handler #(
   end
 
   // A read counts until the tracker hears of its data, so that the tracker
-  // never has more than the limit waiting
+  // never has more than the limit waiting. The completion is the buffer's
+  // register of the data write, one cycle after it, because the buffer is
+  // always ready for memory data.
   always @(*) begin
     rd_count_next = rd_count_reg;
-    if (rd_take && !rd_done_valid_reg) begin
+    if (rd_take && !rd_done_valid) begin
       rd_count_next = rd_count_reg + 1'b1;
-    end else if (rd_done_valid_reg && !rd_take) begin
+    end else if (rd_done_valid && !rd_take) begin
       rd_count_next = rd_count_reg - 1'b1;
     end
   end
@@ -364,13 +360,6 @@ module hyl_mem_handler #(
   assign buf_wr_data = s_mem_rdata;
   assign buf_wr_err = s_mem_rdata_err;
   assign s_mem_rdata_ready = buf_wr_ready;
-
-  // The tracker hears of a read one cycle after its data is written, from our
-  // own register, so that the port's ID flop reaches no entry decode. The
-  // buffer's flags of the slot are late by the same cycle.
-  assign rd_done_valid = rd_done_valid_reg;
-  assign rd_done_entry = rd_done_entry_reg;
-  assign rd_done_err = rd_done_err_reg;
 
   // Control state
   always @(posedge clk) begin
@@ -384,7 +373,6 @@ module hyl_mem_handler #(
       rd_out_valid_reg   <= 1'b0;
       rd_issue_reg       <= 1'b0;
       rd_count_reg       <= {READ_COUNT_W{1'b0}};
-      rd_done_valid_reg  <= 1'b0;
     end else begin
       for (i = 0; i < WB_ENTRIES; i = i + 1) begin
         wb_state_reg[i] <= wb_state_next[i];
@@ -395,15 +383,12 @@ module hyl_mem_handler #(
       rd_out_valid_reg   <= rd_out_valid_next;
       rd_issue_reg       <= rd_issue_next;
       rd_count_reg       <= rd_count_next;
-      rd_done_valid_reg  <= rd_data_take;
     end
   end
 
   // Addresses and identifiers
   always @(posedge clk) begin
     buf_rd_hold_index_reg <= buf_rd_index;
-    rd_done_entry_reg     <= s_mem_rdata_id;
-    rd_done_err_reg       <= s_mem_rdata_err;
     if (rd_take) begin
       rd_out_entry_reg <= rd_entry;
       rd_out_line_reg  <= rd_line;

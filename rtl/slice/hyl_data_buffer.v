@@ -22,6 +22,9 @@ module hyl_data_buffer (
     input  wire [    `HYL_SLOT_W-1:0] mem_wr_slot,
     input  wire [`HYL_MEM_DATA_W-1:0] mem_wr_data,
     input  wire                       mem_wr_err,
+    output wire                       mem_done_valid,
+    output wire [   `HYL_ENTRY_W-1:0] mem_done_slot,
+    output wire                       mem_done_err,
     input  wire                       core_wr_valid,
     output wire                       core_wr_ready,
     input  wire [    `HYL_SLOT_W-1:0] core_wr_slot,
@@ -56,7 +59,8 @@ module hyl_data_buffer (
   localparam DATA_W = `HYL_BEAT_W;
 
   // Memory write as the flags see it, one cycle after the data, so that the
-  // port's read ID flop reaches no slot decode
+  // port's read ID flop reaches no slot decode. The memory handler and the
+  // tracker take the same register as the read's completion.
   reg mem_flag_valid_reg;
   reg [FILL_W-1:0] mem_flag_slot_reg;
   reg mem_flag_err_reg;
@@ -76,6 +80,10 @@ module hyl_data_buffer (
     mem_flag_slot_reg <= mem_wr_slot[FILL_W-1:0];
     mem_flag_err_reg  <= mem_wr_err;
   end
+
+  assign mem_done_valid = mem_flag_valid_reg;
+  assign mem_done_slot  = mem_flag_slot_reg;
+  assign mem_done_err   = mem_flag_err_reg;
 
   // Fill flags: set by a memory write of the slot, cleared by any other write
   reg  [FILL_SLOTS-1:0] fill_reg;

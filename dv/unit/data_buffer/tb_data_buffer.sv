@@ -37,6 +37,9 @@ module tb_data_buffer;
   logic [SLOT_W-1:0] mem_wr_slot;
   logic [2*BEAT_W-1:0] mem_wr_data;
   logic mem_wr_err;
+  logic mem_done_valid;
+  logic [`HYL_ENTRY_W-1:0] mem_done_slot;
+  logic mem_done_err;
   logic core_wr_valid = 1'b0;
   logic core_wr_ready;
   logic [SLOT_W-1:0] core_wr_slot;
@@ -72,6 +75,9 @@ module tb_data_buffer;
       .mem_wr_slot      (mem_wr_slot),
       .mem_wr_data      (mem_wr_data),
       .mem_wr_err       (mem_wr_err),
+      .mem_done_valid   (mem_done_valid),
+      .mem_done_slot    (mem_done_slot),
+      .mem_done_err     (mem_done_err),
       .core_wr_valid    (core_wr_valid),
       .core_wr_ready    (core_wr_ready),
       .core_wr_slot     (core_wr_slot),
@@ -118,11 +124,15 @@ module tb_data_buffer;
     if (errors > 20) $fatal(1, "too many errors");
   endtask
 
-  // Read data valids. Each is high exactly in the cycle after its read is
-  // taken, and low from the first cycle of reset on.
+  // Read data valids and the memory write's completion. Each is high exactly
+  // in the cycle after its read or write is taken, and low from the first
+  // cycle of reset on.
   bit valids_armed = 0;
   bit out_taken = 0;
   bit mw_taken = 0;
+  bit mem_taken = 0;
+  int mem_taken_slot = 0;
+  bit mem_taken_err = 0;
 
   always @(negedge clk) begin
     if (valids_armed) begin
@@ -130,9 +140,17 @@ module tb_data_buffer;
         fail($sformatf("output read data valid %0b, expected %0b", out_rd_data_valid, out_taken));
       if (mw_rd_data_valid !== mw_taken)
         fail($sformatf("memory write read data valid %0b, expected %0b", mw_rd_data_valid, mw_taken));
+      if (mem_done_valid !== mem_taken)
+        fail($sformatf("memory write done %0b, expected %0b", mem_done_valid, mem_taken));
+      else if (mem_taken && (int'(mem_done_slot) != mem_taken_slot || mem_done_err !== mem_taken_err))
+        fail($sformatf("memory write done for slot %0d error %0b, expected slot %0d error %0b",
+                       mem_done_slot, mem_done_err, mem_taken_slot, mem_taken_err));
     end
     out_taken = !rst && out_rd_valid && out_rd_ready;
     mw_taken = !rst && mw_rd_valid && mw_rd_ready;
+    mem_taken = !rst && mem_wr_valid && mem_wr_ready;
+    mem_taken_slot = int'(mem_wr_slot);
+    mem_taken_err = mem_wr_err;
     valids_armed = 1;
   end
 

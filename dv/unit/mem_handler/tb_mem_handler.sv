@@ -34,9 +34,9 @@ module tb_mem_handler;
   logic [4:0] rd_entry[SL];
   line_t rd_line[SL];
   wire [SL-1:0] rd_ready;
-  wire [SL-1:0] rd_done_valid;
-  wire [4:0] rd_done_entry[SL];
-  wire [SL-1:0] rd_done_err;
+  logic [SL-1:0] rd_done_valid;
+  logic [4:0] rd_done_entry[SL];
+  logic [SL-1:0] rd_done_err;
 
   wire [SL-1:0] wb_alloc_ready;
   wire [2:0] wb_alloc_index[SL];
@@ -91,8 +91,6 @@ module tb_mem_handler;
           .rd_entry         (rd_entry[g]),
           .rd_line          (rd_line[g]),
           .rd_done_valid    (rd_done_valid[g]),
-          .rd_done_entry    (rd_done_entry[g]),
-          .rd_done_err      (rd_done_err[g]),
           .wb_alloc_ready   (wb_alloc_ready[g]),
           .wb_alloc_index   (wb_alloc_index[g]),
           .wb_alloc_valid   (wb_alloc_valid[g]),
@@ -133,6 +131,13 @@ module tb_mem_handler;
           .s_mem_wresp_id   (p_wresp_id[g*5+:5]),
           .s_mem_wresp_err  (p_wresp_err[g])
       );
+
+      // Completion register of the data buffer
+      always @(posedge clk) begin
+        rd_done_valid[g] <= !rst && buf_wr_valid[g] && buf_wr_ready[g];
+        rd_done_entry[g] <= buf_wr_slot[g][4:0];
+        rd_done_err[g]   <= buf_wr_err[g];
+      end
     end
   endgenerate
 
