@@ -723,18 +723,16 @@ it, so a write sent later does not take it back. The line of a writeback
 sent in the cycle of the check comes too late from the tracker to be
 compared, so any send holds the read for one cycle, after which the sent
 entry is compared like the others. The read data goes straight into the
-entry's fill slot, both halves in one cycle and never refused. The tracker
-hears of it one cycle later, from the handler's own register of the valid
-bit, entry and error, and the data buffer sets the slot's fill and poison
-flags one cycle later from a register of its own. So the port's read ID flop
-drives four slice registers and the buffer's RAM addresses, and no entry or
-slot decode. A read of the slot in that cycle is sent to the fill pair and
+entry's fill slot, both halves in one cycle and never refused. The data
+buffer registers the valid bit, entry and error of the write, sets the
+slot's fill and poison flags from that register one cycle later, and gives
+the same register to the handler and the tracker as the read's completion.
+So the port's read ID flop drives one slice register and the buffer's RAM
+addresses, and no entry or slot decode. A read of the slot in that cycle is sent to the fill pair and
 given that write's error, so the buffer behaves as before at its ports, and
 the entry only sees one more cycle of memory latency. The handler counts a
 read as outstanding until the tracker hears of it, so the tracker never has
-more than 28 reads waiting. The two registers hold the same seven bits,
-because the handler's is not wired to the buffer. A read
-held by a read-after-write hazard also holds the reads behind it in the
+more than 28 reads waiting. A read held by a read-after-write hazard also holds the reads behind it in the
 queue.
 
 The writeback buffer has eight entries, each in state ``FREE``,
@@ -1580,7 +1578,10 @@ current RTL, in both builds. Synthesis keeps each slice whole, and the
 report assigns every flop to a unit by its instance path (the patterns are
 in ``syn/units.tsv``), so the units add up to the design's total. All eight
 slices have the same counts. The specification's limit is 8,000 flops a
-slice.
+slice. The memory handler has since given up its copy of the read
+completion register (seven flops), so its row, the slice totals and the
+whole design are the measured counts less those flops, counted from the
+RTL.
 
 ====================  =========  =============  ===========================================
 Slice unit            Inclusive  Non-inclusive  Large groups and why they are flops
@@ -1593,12 +1594,11 @@ Tracker               4,760      4,760          Line addresses of the 40 entries
                                                 (bits above the set index only), request
                                                 fields, the memory read queue, the
                                                 retirement pick and the senders' pointers.
-Memory handler        883        883            Pending-write list, 16 line bits for each
+Memory handler        876        876            Pending-write list, 16 line bits for each
                                                 of 24 writes, and the line address of each
                                                 writeback entry. Every read and write is
                                                 compared with all of them at once. The
-                                                maintenance fence marks, the read offer and
-                                                the registered read completion.
+                                                maintenance fence marks and the read offer.
 Data array            767        767            Raw read beat with its check bits and the
                                                 corrected beat, the registers on either
                                                 side of the SECDED decoder, and the write
@@ -1616,9 +1616,10 @@ Maintenance walker    76         76             Cursor, which the walk by addres
 Data buffer           76         76             Poison and memory-fill flags of the slots,
                                                 the read ports' valid and beat flags, and
                                                 the memory write that the flags take a
-                                                cycle late.
+                                                cycle late, which is also the read's
+                                                completion.
 Replacement           15         15             DRRIP selector and bimodal counter.
-Slice total           7,545      7,889          Limit 8,000
+Slice total           7,538      7,882          Limit 8,000
 ====================  =========  =============  ===========================================
 
 Outside the slices the counts are the same in both builds.
@@ -1637,7 +1638,7 @@ I/O bridge            3,527    Line addresses of the 16 write slots, the read
                                gathered and the line being merged.
 APB register block    971      Eight 32-bit event counters with their registered
                                event bits, and the ECC error logs.
-Whole design          82,787   Inclusive; 85,539 non-inclusive
+Whole design          82,731   Inclusive; 85,483 non-inclusive
 ====================  =======  ===================================================
 
 The timing of the same runs is described in the layout description
@@ -1658,16 +1659,14 @@ mask and a take-invalid flag instead
 Registered retirement pick (valid, index)               +6
 Senders' round-robin pointers (four of five bits)       +20
 Entry made ready by the last write stage                +1
-Memory read completion registered in the handler        +7
-The same completion registered in the buffer            +7
-Net, counted from the RTL                               +8
+Memory read completion registered in the buffer         +7
+Net, counted from the RTL                               +1
 ======================================================  =====
 
 The count from the RTL and the synthesized net differ by 11 flops, five in
-the tag pipeline and six in the memory handler, which were not traced. The handler's and the buffer's
-completion registers hold the same seven bits, because the handler's
-register is not wired to the buffer, and merging them would save seven flops
-a slice.
+the tag pipeline and six in the memory handler, which were not traced. The
+synthesized net also still counts the handler's own copy of the completion
+register, seven flops that have since been removed.
 
 Deviations from the plan
 ------------------------

@@ -353,9 +353,6 @@ present. Every other gap is listed with its reason.
   tried earlier and left out of the table (the decide stage's set-wait
   flag, a wrong bank bit of the arbiter) are now rows M119 and M120, and
   tests kill them.
-- The memory handler and the data buffer each register the same seven bits
-  of the memory read completion, because the handler's register is not
-  wired to the buffer. Merging them would save seven flops a slice.
 - t_maint_flush_ackstorm gives each slice a CompAck in 43 to 47% of its
   cycles, not in every cycle, because read hits give a slice at most one
   CompAck every two cycles. The registered retirement pick's patience rule
