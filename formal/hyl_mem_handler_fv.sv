@@ -154,13 +154,6 @@ module hyl_mem_handler_fv #(
   wire alloc = wb_alloc_valid && wb_alloc_ready;
   wire wr_take = m_mem_wr_valid && m_mem_wr_ready;
 
-  // The data taken in the cycle before
-  logic rdata_taken_reg;
-
-  always_ff @(posedge clk) begin
-    rdata_taken_reg <= !rst && rdata_take;
-  end
-
   // ---------------------------------------------------------------------------
   // Shadow of the writeback entries and of their send order
 
@@ -480,7 +473,7 @@ module hyl_mem_handler_fv #(
           ((order_count_reg != '0) && !head_part_pending && !(&pend_busy_reg)));
       h_hold_no_offer : assert (!(dut.buf_rd_hold_reg && dut.wr_stage_valid_reg));
       h_hold_head : assert (!dut.buf_rd_hold_reg || (dut.buf_rd_hold_index_reg == written_entry));
-      h_read_count : assert (dut.rd_count_reg == reads_out_reg + rdata_taken_reg);
+      h_read_count : assert (dut.rd_count_reg == reads_out_reg + rd_done_valid_reg);
       h_count_within_limit : assert (dut.rd_count_reg <= MAX_READS);
       h_read_stage : assert (reads_out_reg == reads_issued_reg + dut.rd_out_valid_reg);
       h_stage_line :
