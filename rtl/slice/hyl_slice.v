@@ -238,14 +238,16 @@ module hyl_slice #(
   wire [`HYL_BEAT_W-1:0] out_rd_data;
   wire out_rd_err;
 
+  // Memory read completion, from the buffer's register
+  wire rd_done_valid;
+  wire [`HYL_ENTRY_W-1:0] rd_done_entry;
+  wire rd_done_err;
+
   // Memory handler
   wire rd_valid;
   wire rd_ready;
   wire [`HYL_ENTRY_W-1:0] rd_entry;
   wire [`HYL_LINE_W-1:0] rd_line;
-  wire rd_done_valid;
-  wire [`HYL_ENTRY_W-1:0] rd_done_entry;
-  wire rd_done_err;
   wire wb_alloc_ready;
   wire [`HYL_WB_W-1:0] wb_alloc_index;
   wire wb_alloc_valid;
