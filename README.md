@@ -35,39 +35,29 @@ AXI4 slave, and software over APB. One clock near 400 MHz runs everything.
 
 ## Release 1.0
 
-This is release 1.0 of the block. Both builds implement the transactions,
-ordering rules, registers and ports of the specification
-(`doc/interface.rst`). The inclusive build keeps presence in the LLC tags,
-and the non-inclusive build keeps it in a snoop filter of 1,024 sets of 12
-ways per slice, so that the LLC may drop lines the cores still hold. The
-ports and parameters are the same in both and are listed below. Every
-figure in the results table names the make target that measured it.
-Since the last full set of figures, pass arbitration takes two cycles (a
-pre-select from registered state and the grant of a held candidate), the
-tracker retires I/O writes and maintenance entries through a registered
-round-robin pick, its senders toward the fabric and the memory handler pick
-round-robin, the memory read completion is registered at the slice input,
-the replacement candidates are registered as one mask, a pass that the
-write stage holds back writes nothing, and a fill's first beat no longer
-leaves the slice before its commit. `make lint`, `make test`, `make elab`,
-`make mutants`, `make formal-quick`, `make formal`, `make model`,
-`make synth` and `make gate-test` were run on this RTL. `make pnr`,
-`make coverage` and `make regress` were not, and their rows give the
-figures of an earlier RTL. What does not work, what misses its target and
-what was not run on this RTL is listed under Known issues. The clock at
-2.5 ns is missed in synthesis by 342 ps (inclusive) and 334 ps
-(non-inclusive) after fan-out repair, while one slice at reduced capacity
-met it after layout on an earlier RTL.
+Release 1.0 implements the transactions, ordering rules, registers and ports
+of the Hauyne LLC interface specification in two builds of one RTL. The
+builds have the same ports and parameters and differ in where a slice keeps
+the presence of private copies.
+
+| Build | Presence kept in | Metadata | Behaviour |
+|---|---|---|---|
+| Inclusive (`INCLUSIVE = 1`) | Every LLC tag: core-valid vector, exclusive bit and forwarder ID | 45 bits per LLC line | Every line a core holds is also in the LLC. An LLC victim that a core holds is back-invalidated with SnpInv while the miss reads memory. |
+| Non-inclusive (`INCLUSIVE = 0`) | A snoop filter of 1,024 sets of 12 ways per slice | 42 bits per filter entry, 33 per LLC line | The LLC is filled from L2 writebacks as well as from misses and may drop lines the cores still hold. A filter victim is back-invalidated while the miss reads memory, except in the one case under Known issues. |
+
+Every figure in the results table names the make target that measured it.
+`make lint`, `make test`, `make elab`, `make mutants`, `make formal-quick`,
+`make formal`, `make model`, `make synth` and `make gate-test` were run on
+this RTL. `make pnr`, `make coverage` and `make regress` were not, and their
+rows still give the figures of an earlier RTL. The full design does not yet
+meet the 2.5 ns clock in synthesis. These and the other open points are
+listed with their reasons under Known issues.
 
 ## Features
 
 - Eight slices selected by an XOR fold of PA[47:6], 1,024 sets of 16 ways
   each, 64-byte lines, four data banks per slice with SECDED per 64 bits and
   correction in line.
-- Two builds from one RTL with identical ports: inclusive, with the
-  core-valid vector, exclusive bit and forwarder ID in every LLC tag (45 bits
-  per line), and non-inclusive, with a 1,024 x 12 snoop filter per slice
-  (42 bits per entry).
 - MESIF home with F forwarding, silent eviction of S, F and E lines and
   fallback to the LLC or memory, dirty writebacks and clean-evict notices.
 - 32 tracker entries and eight writeback slots per slice, per-line ordered
@@ -79,10 +69,8 @@ met it after layout on an earlier RTL.
   BRRIP, DRRIP with 32 leader sets per policy and a 10-bit selector), four
   class-of-service way masks that can change under traffic.
 - Up to 28 memory reads per slice, an eight-entry writeback buffer and a
-  24-entry pending-write list with read-after-write checks. In the
-  non-inclusive build a miss reads memory while its filter victim is
-  back-invalidated, unless the victim is outside the LLC, held exclusive,
-  beside a dirty fill way.
+  24-entry pending-write list with read-after-write checks. A miss reads
+  memory while its victim's holders are snooped.
 - Coherent I/O port: an AXI4 slave that splits bursts into line operations.
   Reads snoop an exclusive owner with SnpOnce and never allocate. Writes
   invalidate every private copy before they become visible, keep per-ID
@@ -100,36 +88,36 @@ met it after layout on an earlier RTL.
   interrupt, ECC logs and event counters, with a C header in
   `sw/hyl_llc_regs.h`.
 
-## Builds, parameters and ports
+## Parameters and ports
 
 The top level is `hyl_llc_top`. Both builds have the same ports.
 
 | Parameter | Default | Meaning |
 |---|---|---|
-| `INCLUSIVE` | 1 | 1 builds the inclusive LLC, whose tags hold the core-valid vector; 0 builds the non-inclusive LLC with a snoop filter per slice |
-| `SET_W` | 10 | Sets per slice as a power of two; the layout run uses 5 |
+| `INCLUSIVE` | 1 | 1 builds the inclusive LLC and 0 the non-inclusive LLC with a snoop filter per slice |
+| `SET_W` | 10 | Set index bits per slice (1,024 sets). The layout run and the netlist test use 5. |
 
 | Ports | Kind | Width | Use |
 |---|---|---|---|
 | `clk`, `rst` | input | 1 | One clock near 400 MHz, synchronous reset, active high |
-| `s_core_req_*`, `s_core_ursp_*`, `s_core_srsp_*`, `s_core_udat_*` | valid and flit in, credit out, per core | flits of 53, 52, 13 and 267 bits | Requests, CompAck and other responses, snoop responses and data from the eight cores |
+| `s_core_req_*`, `s_core_ursp_*`, `s_core_srsp_*`, `s_core_udat_*` | valid and flit in, credit out, per core | flits of 53, 52, 13 and 267 bits | Requests, WriteBack and other upstream responses, snoop responses and CompAck, and data from the eight cores |
 | `m_core_snp_*`, `m_core_drsp_*`, `m_core_ddat_*` | valid and flit out, credit in, per core | flits of 52, 17 and 274 bits | Snoops, completions and read data to the eight cores |
 | `m_mem_*` | two AXI4 masters | 512-bit data, 48-bit address, 7-bit ID | Memory, port p serving slices 4p to 4p+3 |
 | `s_io_*` | AXI4 slave | 256-bit data, 48-bit address, 8-bit ID | Coherent I/O |
-| `s_apb_*` | APB slave | 12-bit address, 32-bit data | Registers (`sw/hyl_llc_regs.h`) |
-| `irq` | output | 1 | Interrupt |
+| `s_apb_*` | APB3 slave | 12-bit address, 32-bit data | Registers (`sw/hyl_llc_regs.h`) |
+| `irq` | output | 1 | Level interrupt |
 
-The flit layouts, credits, transactions, registers and every ordering rule
-are in `doc/interface.rst`.
+The flit layouts, credits, transactions, registers and ordering rules are
+given in the Hauyne LLC interface specification.
 
 ## Layout of the repository
 
 | Folder | Contents |
 |---|---|
 | rtl/ | Verilog-2005 RTL, `rtl/hyl_llc.f` (synthesis) and `rtl/hyl_llc_sim.f` (simulation) |
-| rtl/include/ | Shared widths, encodings and flit layouts |
+| rtl/include/ | Shared widths, encodings, flit layouts and the SRAM macro table |
 | dv/ | Testbench, C reference model, bound checkers, unit tests, mutant scripts |
-| doc/ | Specification (`interface.rst`), design, review table, models, layout |
+| doc/ | Specification (`interface.rst`), design, review table, models, proofs, coverage, layout |
 | model/ | Murphi models of the protocol and the tag pipeline |
 | formal/ | SymbiYosys proofs of the smaller units |
 | syn/ | Timing constraints and the layout configuration |
@@ -156,6 +144,12 @@ The tests start longest first, in the order of the run times in
 folder after every run. Each build and run has a wall-clock limit of
 30 minutes, far above the longest test, and a hang is caught first by the
 testbench's cycle watchdog.
+
+On this RTL the test command, run as the CI script runs it on a clean clone,
+passed in 27.2 minutes on a free machine with all eight cores: lint, the 248
+tests (none expected to fail), elab, the 102 mutant rows (96 killed, the five
+proved rows and the waived M039 survived) and formal-quick (28 of 28).
+
 Outside CI, `make regress` runs every random test on 50 seeds of 100,000
 cycles in both builds, `make model` runs the Murphi models (it needs the
 Debian package rumur), `make formal` all 37 proofs, five of them the
@@ -209,33 +203,26 @@ present. Every other gap is listed with its reason.
   filter victim's SnpInv answers in one case: the victim is outside the LLC,
   held exclusive by a core, and the fill way is dirty, because both lines
   would need the entry's one writeback buffer entry. In the dirty stream test
-  this is about 7% of filter victims.
-- Timing at 2.5 ns is not met. `make synth` on this RTL gives a worst slack
-  of -342.4 ps inclusive and -334.3 ps non-inclusive after fan-out repair,
-  and -568.8 and -573.1 ps before buffering (the RTL before the two-cycle
-  arbitration gave -362.2 and -357.1 ps after repair). After repair the
-  worst paths by unit (inclusive, non-inclusive) are: the pass arbiter's
-  pre-select, from the candidate's set and valid bit through the set
-  compares, the bank rules, the class priority and the 40-way round-robin
-  into the candidate register (-342.4, -334.3 ps); the tracker, from a snoop
-  response or an entry's agent into other entries' state (-198.7,
-  -310.7 ps); the replacement selector (-287.9 ps non-inclusive); the
-  memory handler's writeback lines and fence marks behind the tracker's
-  round-robin send pick (-209.3, -190.0 ps); the fabric's completion credit
-  counters behind the round-robin completion pick (-7.7, -33.9 ps); and the
-  walker (-6.3 ps inclusive). This is the third structure tried for the
-  arbiter and the retirement pick, after two rounds of local restructuring
-  (one-hot retirement and list checks, queue sizes in counters, same-set
-  blocked bits a cycle ahead, the grant fields as OR trees, the walker's
-  scan grant and the read-data match's grant registered). The two-cycle
-  arbitration, the registered retirement pick, the registered read
-  completion and the single candidate mask were each taken as the
-  architecture describes them, and the figures above are the best of this
-  RTL. The next steps would be to move the candidate's set mux and the
+  this is about 7% of filter victims, and the non-inclusive dirty stream
+  figure (85.6%) is only 0.6 points above its target.
+- The full design misses the 2.5 ns clock in synthesis in both builds, before
+  buffering and after fan-out repair. After repair the worst paths are bound
+  by logic depth. They run through the pass arbiter's pre-select (from the
+  candidate's set and valid bit through the set compares, the bank rules, the
+  class priority and the 40-way round-robin into the candidate register), the
+  tracker (from a snoop response or an entry's agent into other entries'
+  state), the replacement selector of the non-inclusive build, the memory
+  handler's writeback lines and fence marks behind the tracker's round-robin
+  send pick, the fabric's completion credit counters behind the round-robin
+  completion pick, and the inclusive walker. The figure of each unit is in
+  the Hauyne LLC layout description ("Synthesis of the full design"). Two
+  rounds of local restructuring and then the two-cycle arbitration, the
+  registered retirement pick, the registered read completion and the single
+  candidate mask, each as the architecture describes it, did not close the
+  clock. The next steps would be to move the candidate's set mux and the
   class choice out of the pre-select's serial path, and to register the
   senders' picks as the retirement pick is. Synthesis moves by more than
-  100 ps between runs on equal logic (doc/layout.rst, "Synthesis of the
-  full design").
+  100 ps between runs on equal logic.
 - At 32 sets the snoop filter is built from flops, so `make pnr` places no
   filter macro of the full size. The layout passes at 2.5 ns while the full
   design does not, because the slice's ports are timed against fixed
@@ -257,22 +244,25 @@ present. Every other gap is listed with its reason.
   window is missing.
 - `make formal` as a whole is not in CI. `make formal-quick` in CI runs the
   28 tasks that decide in seconds, three mutant proofs among them. On this
-  RTL all 37 tasks passed in one run beside the test command, the longest
-  in 161 s (the fabric's upstream data). At a load near 60 five of them
-  have hit the 600 s limit before.
-- `make pnr`, `make coverage` and `make regress` were not run on this
-  RTL. Their rows give the figures of the RTL before the shared
-  decode unit of the action tables, the waiting-order fixes and the timing
-  changes, which change the tag pipeline, the tracker, the memory handler,
-  the data buffer and the read-data match on purpose, so these three targets
-  must run again before their figures can stand for this RTL. The tests
-  added since then (t_corner_*, t_crossed_evictions, t_io_ecc_uncorr,
-  t_maint_ecc_uncorr, t_maint_events, t_order_snpq_set_leave,
-  t_order_set_rejoin, t_one_tag_bank, t_mask_lock_align, t_retire_reuse,
-  t_maint_flush_ackstorm, t_held_writes, t_filter_io_read_dropped,
-  t_reach_held_way, tb_tracker_align and tb_tracker_send) are in no
-  coverage or regression figure, and they have not been built in Verilator,
-  which the coverage run uses.
+  RTL the longest task of `make formal` took 161 s (the fabric's upstream
+  data) in a run beside the test command, and at a load near 60 five tasks
+  have hit the 600 s limit.
+- `make pnr`, `make coverage` and `make regress` have not been run on this
+  RTL. Their rows give the figures of the RTL before the shared decode unit
+  of the action tables, the waiting-order fixes and the timing changes (the
+  two-cycle pass arbitration, the registered retirement pick, the
+  round-robin senders, the registered memory read completion, the single
+  candidate mask, the held pass that writes nothing, and the fill whose first
+  beat waits for its commit). These change the tag pipeline, the tracker, the
+  memory handler, the data buffer and the read-data match on purpose, so the
+  three targets must run again before their figures can stand for this RTL.
+  The tests added since then (t_corner_*, t_crossed_evictions,
+  t_io_ecc_uncorr, t_maint_ecc_uncorr, t_maint_events,
+  t_order_snpq_set_leave, t_order_set_rejoin, t_one_tag_bank,
+  t_mask_lock_align, t_retire_reuse, t_maint_flush_ackstorm, t_held_writes,
+  t_filter_io_read_dropped, t_reach_held_way, tb_tracker_align and
+  tb_tracker_send) are in no coverage or regression figure, and they have not
+  been built in Verilator, which the coverage run uses.
 - `make coverage` was run on the earlier RTL in parts rather than as one
   command, because each of its two top-level Verilator builds takes most of
   an hour. The two builds were made with the script's own Verilator
@@ -297,10 +287,9 @@ present. Every other gap is listed with its reason.
   filter state. Both pieces are still in the RTL, where they should be
   removed, and the design description does not yet say why they are dead.
 - `make regress` made 96 of its 300 runs on the earlier RTL, seeds 1001 to
-  1016 of every test and build, and all 96 passed. It was run in parts,
-  each stopped for time. At about two minutes of one core for each run,
-  the 300 runs need some ten hours of one core. On the first release RTL
-  all 300 runs passed.
+  1016 of every test and build, and all 96 passed. It was run in parts, each
+  stopped for time. At about two minutes of one core a run, the 300 runs
+  need some ten hours of one core.
 - Models: the message model runs the I/O bridge and maintenance only with
   two cores, each in a run of its own, and checks one clean or flush
   transaction on the line rather than the walk. The credit model has two
@@ -318,20 +307,13 @@ present. Every other gap is listed with its reason.
   slot. No tracker path writes one beat alone, and the buffer's checker
   fires on any read of the stale copy in every test. The data array's unit
   test writes single beats on purpose and switches those checks off.
-- Known performance weaknesses: in the non-inclusive build an I/O write to a
-  line with filter holders takes one more pass than it needs, and I/O fill
-  and commit passes sometimes reserve a data bank they do not use.
-- The whole-cache flush and threshold tests run one to five minutes each,
-  because a walk by sets makes 16,384 or 28,672 visits a slice. The test
-  command (the CI script on a clean clone of this tree, before its last
-  documentation commit) passed in 27.2 minutes on a free machine with all
-  eight cores: lint, the 248 tests (none expected to fail), elab, the 102 mutant rows (96 killed, the five proved rows and the
-  waived M039 survived) and formal-quick (28 of 28). The bound checkers take
-  40 to 50% of a top-level test's simulation time (see below).
-- After the split, hyl_tracker.v (about 1,000 lines), hyl_tag_pipe.v
-  (850), hyl_slice.v (720) and hyl_slice_pipe.v (630) are still over
-  600 lines, mostly port lists, wire declarations and instance connections.
-  The tracker's logic is about 500 lines.
+- In the non-inclusive build an I/O write to a line with filter holders
+  takes one more pass than it needs, and I/O fill and commit passes
+  sometimes reserve a data bank they do not use.
+- hyl_tracker.v (about 1,030 lines), hyl_tag_pipe.v (860), hyl_slice.v
+  (740) and hyl_slice_pipe.v (640) are over 600 lines, mostly port lists,
+  wire declarations and instance connections. The tracker's logic is about
+  500 lines.
 - Every t_order_* test passes in both builds, and no test shows a
   retirement past the bound. Non-inclusive WriteBacks whose dirty victims
   wait for the victim writer while it serves another WriteBack park on
@@ -344,15 +326,6 @@ present. Every other gap is listed with its reason.
   the tail. t_order_snpq_set_leave and t_order_set_rejoin were written for
   them and pass in both builds. Whether they reach the suspected paths was
   not checked.
-- Twelve mutant rows were removed because their lines are gone: the drawn
-  response id of the tracker's response sender, and, with the timing
-  changes, M028, M055, M058 and M065 (the tracker's hand-written picks),
-  M070 to M072 and M074 (the one-cycle arbiter's blocked bits and grant
-  fields), M076 (the front's line mux over the grant), M079 (the candidate
-  mask, which moved to S1) and M087 (the match's credit update). The faults
-  tried earlier and left out of the table (the decide stage's set-wait
-  flag, a wrong bank bit of the arbiter) are now rows M119 and M120, and
-  tests kill them.
 - The memory handler and the data buffer each register the same seven bits
   of the memory read completion, because the handler's register is not
   wired to the buffer. Merging them would save seven flops a slice.
@@ -365,20 +338,18 @@ present. Every other gap is listed with its reason.
   the inclusive build only. A Comp or WbAck waits for its entry's commit by
   the RTL's own rule, and only read data is checked against the commit by a
   test.
-- The non-inclusive dirty stream figure (85.6%) is 0.6 points above its
-  target, and it was 86.1% before the two-cycle arbitration.
-- The bound checkers take 40 to 50% of the simulator's user time and up to
-  about 0.6 GB of its memory in a top-level run (t_stream_dirty inclusive,
-  22 s without them and 37 s with them; t_maint_flush_saturated
+- The whole-cache flush and threshold tests run one to five minutes each,
+  because a walk by sets makes 16,384 or 28,672 visits a slice. The bound
+  checkers take 40 to 50% of the simulator's user time and up to about
+  0.6 GB of its memory in a top-level run (t_stream_dirty inclusive, 22 s
+  without them and 37 s with them, and t_maint_flush_saturated
   non-inclusive, 103 s and 204 s). Added one group at a time to
   t_stream_dirty, the fabric's and the slice's checkers cost about 7 s
   each, the FIFO and ingress checkers 5 s, the arbiters' 4 s and the rest
-  2 s. The arbiter checker's bounded-wait assertion, which the round-robin
-  proof checker's implies, was removed and the fabric proof checker's
-  reference queues now move only when a queue moves, with no measurable
-  gain. Where the rest of the time goes was not found. For arbiters whose
-  pointer moves a cycle after the grant, such as the read-data match's, the
-  round-robin wait bound never counts and so checks nothing.
+  2 s. Where the rest of the time goes was not found.
+- For arbiters whose pointer moves a cycle after the grant, such as the
+  read-data match's, the round-robin checker's wait bound never counts and
+  so checks nothing.
 - The tracker's unit test prints its pass line even when a bound checker's
   assertion fired. The test still fails through the simulator's exit
   status, which is what `make test` reads.
