@@ -981,29 +981,21 @@ Slice and top. ``hyl_slice`` takes the ``maint_*`` broadcast as inputs, like
 the ``cfg_*`` signals, and drives ``maint_done``, which the top connects to
 ``u_apb_regs``. The walker's checker is in the testbench file list.
 
-Synthesis of the walker on its own (``make synth-run-inc`` and
-``make synth-run-noninc`` with ``TOP=hyl_maint_walker``, a file list of the
-walker alone and ``syn/hyl_slice.sdc``) reported 76 flops in both builds
-(cursor, counters, the form bit and the request register) and a worst slack
-of +507 ps inclusive and +389 ps non-inclusive against the 2.5 ns clock. The
-other flops that maintenance adds to a slice were counted from the RTL and
-not synthesized. The scan share and the walk by address came with no net
-flops a slice: the scan wait counter (4) and the form bit (1) are paid for by
-narrower scan counters (7 scans in flight instead of 8, 2 flops), a shorter
-pause after a locked way (7 cycles instead of 16, 2 flops) and the removal of
-``maint_turn_reg`` (1).
-
+The table gives the flops that maintenance adds to a slice. The walker's 76
+(cursor, counters, the form bit and the request register) are the figure of
+``make synth`` in both builds, and the others were counted from the RTL. The
+scan share and the walk by address came with no net flops a slice: the scan
+wait counter (4) and the form bit (1) are paid for by narrower scan counters
+(7 scans in flight instead of 8, 2 flops), a shorter pause after a locked way
+(7 cycles instead of 16, 2 flops) and the removal of ``maint_turn_reg`` (1).
 The register that holds the scan grant for a cycle (``granted_reg``) is paid
-for by the fence start, which is now decoded from the end of the walk instead
-of being registered, so the walker still has 76 flops. In the slice-only
-synthesis with fan-out repair the walker's worst register-to-register slack
-went from +68 ps (inclusive) and +63 ps (non-inclusive) to +455 ps and
-+458 ps.
+for by the fence start, which is decoded from the end of the walk instead of
+being registered.
 
 ====================  =====  ==============================================
 Unit                  Flops  Registers
 ====================  =====  ==============================================
-``hyl_maint_walker``  76     Synthesized figure
+``hyl_maint_walker``  76     Cursor, counters, form bit and request register
 ``hyl_mem_handler``   33     Fence marks (8 buffer entries, 24 pending
                              writes) and ``fence_active_reg``
 ``hyl_tag_pipe``      16     Scan result (valid, hit, lock, way, array),
@@ -1013,9 +1005,7 @@ Unit                  Flops  Registers
 Total                 125    126 in the non-inclusive build
 ====================  =====  ==============================================
 
-Against the last full synthesis (7,407 and 7,798 flops a slice) this gives
-about 7,532 and 7,924, under the 8,000-flop limit, before the flops of the
-I/O home side.
+These flops are part of the slice totals under `Flop budget`_.
 
 Fabric
 ------
@@ -1335,47 +1325,51 @@ the fabric.
 Timing
 ~~~~~~
 
-The figures below come from runs of the synthesis recipe on one unit at a
-time (one slice with ``TOP=hyl_slice``, the fabric, the register block), at
-the slow corner with ideal clocks and reset left out of the timing. A unit's
-ports take the 500 ps delays of ``syn/hyl_slice.sdc``, except the fabric's
-read-data requests, which get the 1,319 ps at which the inclusive slice
-drives ``m_ddat_req``. A unit's worst slack moves by up to about 150 ps from
-run to run as the rest of the netlist changes, so small differences mean
-little.
+The table gives the worst endpoint of each unit that has a failing endpoint
+at 2.5 ns in either build or run of ``make synth`` on the whole design of
+this RTL, at the slow corner with ideal clocks, as slack before buffering and
+after fan-out repair. The runs
+and their constraints are described in the layout description ("Synthesis
+of the full design"). After repair the worst paths are bound by logic depth.
+The coherence engine, the data array, the data buffer, the memory ports, the
+I/O bridge and the register block have no failing endpoint in either run.
 
-==============================  =====================  ====================
-Worst slack (ps)                Before                 After
-==============================  =====================  ====================
-Tag pipeline, inclusive         -129.1, 2,757 failing  -173.5, 2 failing
-Tag pipeline, non-inclusive     -374.1, 2,039 failing  -73.2, 9 failing
-Replacement, non-inclusive      +251.8                 +299.2
-Read-data match                 -73.6, 14 failing      +314.8
-Read-data match, fan-out rules  -76.9, 10 failing      +352.3
-Event count inputs (APB)        +1,566.8               +1,947.9
-Event counter add (APB)         +464.1                 +393.8
-==============================  =====================  ====================
+==================  =====================  =====================  ==================================
+Unit                Inclusive              Non-inclusive          Worst path
+==================  =====================  =====================  ==================================
+Tag pipeline        -568.8, -342.4 ps      -573.1, -334.3 ps      the arbiter's candidate set and
+                                                                  valid through the pre-select
+                                                                  (set compares, bank rules, class
+                                                                  priority, 40-way round-robin) into
+                                                                  the candidate register
+Tracker             -428.1, -198.7 ps      -422.4, -310.7 ps      a snoop response or an entry's
+                                                                  ``agent_reg`` through the CompAck
+                                                                  and retirement checks into other
+                                                                  entries' ``state_reg``
+Memory handler      -257.4, -209.3 ps      -327.6, -190.0 ps      tracker state through the
+                                                                  round-robin send pick to the
+                                                                  writeback lines and fence marks
+Replacement         +499.1, +503.4 ps      -219.0, -287.9 ps      ``u_lookup.d_cand_reg`` to the
+                                                                  DRRIP selector
+Maintenance walker  -468.0, -6.3 ps        -191.8, +187.4 ps      ``request_line_reg`` to
+                                                                  ``request_valid_reg``
+Fabric              +80.7, -7.7 ps         -79.8, -33.9 ps        the tracker's completion pointer
+                                                                  through the round-robin pick to a
+                                                                  destination's credit counter
+==================  =====================  =====================  ==================================
 
-These runs were made before pass arbitration took two cycles. The full
-design's figures of this RTL are in the layout description ("Synthesis of
-the full design").
+Synthesis moves by more than 100 ps between runs on equal logic, so a
+difference of a few tens of picoseconds says little about a change.
 
-Before the change, the tag pipeline's worst paths drove the tag macros'
-write data from the initialization flag. They no longer fail, and what is
-left runs from the pass arbiter into the S1 registers. The event inputs now
-end in a register after one gate, so the slice's own event logic (about
-2.0 ns before its ``evt`` port) no longer shares a cycle with the population
-count.
-
-Before the grant was registered, the read-data match failed when the
-request arrived as late as the slice drives it. The path ran from the request
-through the grant and accept arbiters into the busy flags and the go agent
-registers, which is the single iSLIP step itself. Now the request goes
-through the grant stage alone, and its worst path ends in the grant register.
-The accept stage starts from registers, and none of its paths is among the
-fabric's 40 worst register-to-register paths, which all have more than
-+600 ps. The second row is the run with the design rules of fan-out repair
-(``syn/hyl_llc_repair.sdc``). The match holds 72 more flops for the grant
+Two earlier timing changes stay in this RTL. The register block's
+event inputs end in a register after one gate, so the slice's own event
+logic (about 2.0 ns before its ``evt`` port) does not share a cycle with the
+population count. The read-data match registers its grant, because the
+slice drives its requests late (``m_ddat_req`` at about 1.3 ns) and the
+single iSLIP step from the request through the grant and accept arbiters
+into the busy flags and the go agent registers did not fit in that cycle.
+The request now goes through the grant stage alone, and the accept stage
+starts from registers. The match holds 72 more flops for the grant
 register, and the crossbar 40 fewer, since a go is delayed by two cycles
 instead of three.
 
@@ -1567,10 +1561,9 @@ Buffer fill          two halves 32 x 256   fakeregfile_32x46    none      12
 Buffer writeback     two halves 8 x 256    fakeregfile_32x46    none      12
 ===================  ====================  ===================  ========  =========
 
-The filter rows apply to the non-inclusive build once the filter is
-connected. Outside the slices, the I/O bridge keeps its read rows (32 x 256)
-in six ``fakeregfile_32x46`` macros and its write rows with strobes
-(32 x 288) in seven.
+The filter rows apply to the non-inclusive build only. Outside the slices,
+the I/O bridge keeps its read rows (32 x 256) in six ``fakeregfile_32x46``
+macros and its write rows with strobes (32 x 288) in seven.
 
 Flop budget
 -----------
@@ -1599,10 +1592,10 @@ Memory handler        883        883            Pending-write list, 16 line bits
                                                 compared with all of them at once. The
                                                 maintenance fence marks, the read offer and
                                                 the registered read completion.
-Data array            767        767            Raw read beat with its check bits and the
-                                                corrected beat, the registers on either
-                                                side of the SECDED decoder, and the write
-                                                register.
+Data array            767        767            Raw read beat with its check bits (288)
+                                                ahead of the SECDED decoder, the encoded
+                                                write word (288), the read and write
+                                                command stages and each bank's row.
 Tag pipeline          707        653            Line and tag word of each stage from S1 to
                                                 W, the pass arbiter's round-robin masks and
                                                 its candidate register.
@@ -1651,10 +1644,9 @@ the RTL. ``make synth`` shows a net change of -3 flops a slice against the
 Change                                                  Flops
 ======================================================  =====
 Pass arbiter's blocked bits removed                     -40
-Candidate register (valid, index, set, data use, class) +21
+Held candidate (valid, index, set, data use, class)     +21
 Candidate's wake-event flag into S1                     +1
-Allowed mask and decide-stage valid bits, one candidate -15
-mask and a take-invalid flag instead
+Allowed mask, valid bits to candidate mask and flag     -15
 Registered retirement pick (valid, index)               +6
 Senders' round-robin pointers (four of five bits)       +20
 Entry made ready by the last write stage                +1
@@ -1725,5 +1717,6 @@ What was run
 The flop counts come from ``make synth`` on both builds of the whole design
 on this RTL, as stated under `Flop budget`_. The cycle table of the hit path
 was derived from the RTL, and ``t_hit_latency`` measures its total of 16
-cycles. The unit timing table under `Timing`_ comes from slice-only runs
-before the two-cycle arbitration. Layout was not run on this RTL.
+cycles. The timing table under `Timing`_ comes from the same ``make synth``
+runs. The SRAM table was checked against the macro table and the RAM
+wrappers' choice of macro for every array. Layout was not run on this RTL.
