@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+dv/unit
 +define+HYL_SIM
 dv/sram_models/fakeram7_128x64.v
 dv/sram_models/fakeram7_2048x39.v
