@@ -1123,8 +1123,8 @@ module tb_tracker_align;
       fail("no maintenance entry was taken again at once");
   endtask
 
-  // A last flush of every set and way leaves memory with the newest data and
-  // every L2 empty
+  // A last flush of every set and way, filter ways included, leaves memory
+  // with the newest data and every L2 empty
   task automatic final_flush();
     int waited = 0;
     maint_flush <= 1'b1;
@@ -1132,6 +1132,7 @@ module tb_tracker_align;
     maint_first_set <= '0;
     maint_last_set <= '1;
     maint_llc_ways <= '1;
+    maint_filter_ways <= (INCLUSIVE != 0) ? '0 : '1;
     @(posedge clk);
     maint_start <= 1'b1;
     @(posedge clk);
