@@ -7,6 +7,7 @@ module tb_tracker_align;
   parameter int TM_LIMIT = 64;
   parameter int TC_LIMIT = 32;
   parameter int REUSE_ROUNDS = 6;
+  parameter int STREAM_ROUNDS = 4;
   parameter int WATCHDOG = 600000;
   parameter int INCLUSIVE = 1;
   localparam int LAST_OFFSET = 10;
@@ -1123,6 +1124,118 @@ module tb_tracker_align;
       fail("no maintenance entry was taken again at once");
   endtask
 
+  // I/O writes and maintenance entries that want to retire while a CompAck
+  // reaches the slice in every cycle. Each round starts from empty caches, so
+  // no snoop response comes between the CompAcks.
+  localparam int STREAM_WRITES = 8;
+  localparam int STREAM_READS = 24;
+  localparam int PICK_BOUND = 2 * `HYL_ENTRIES + 1;
+  localparam int STREAM_MIN = 30;
+  int stream_rounds = 0;
+  int stream_picks = 0;
+  int pick_wait_max = 0;
+  int stream_first[$];
+  int stream_last[$];
+  bit stream_enable = 0;
+  int stream_run = 0;
+  int stream_long = 0;
+  int stream_longest = 0;
+  int stream_presented = 0;
+  int stream_taken = 0;
+  int stream_refused = 0;
+  int stream_pick_cycles = 0;
+
+  task automatic stream_round(int number);
+    string what = $sformatf("CompAck stream round %0d", number);
+    int first;
+    int held[$];
+    int index;
+    int release_edge;
+    int base;
+    logic [`HYL_LINE_W-1:0] low;
+    final_flush();
+    round++;
+    first = txns.size();
+
+    // Fill the tracker with held writes and reads
+    for (int k = 0; k < STREAM_WRITES; k++) begin
+      issue(IO_WRITE, 8, (k % 2) ? OP_IO_WRITE_FULL : OP_IO_WRITE_PART, 2'd0, fresh_line(5 + k), 1,
+            0, cycle + 1, index);
+      held.push_back(index);
+    end
+    for (int k = 0; k < STREAM_READS; k++) begin
+      issue(READ, k % 8, read_op(), 2'd3, fresh_line(5 + k % 11), 1, 0, cycle + 1, index);
+      held.push_back(index);
+    end
+    foreach (held[k]) wait_granted(held[k], 8 * STEP, what);
+
+    // A clean walk over lines above every tag in use, which no cache holds,
+    // waits for the next free entry. The range stays under 2 ** (SET_W + 4)
+    // lines, above which this reduced build walks by sets and finds nothing.
+    base = 0;
+    foreach (tag_cursor[set]) if (tag_cursor[set] > base) base = tag_cursor[set];
+    foreach (tag_cursor[set]) tag_cursor[set] = base + 16;
+    low = `HYL_LINE_W'(base + 1) << SET_W;
+    walk_running = 1;
+    fork
+      begin
+        walk(1'b0, low, low + 200);
+        walk_running = 0;
+      end
+    join_none
+    repeat (20) @(posedge clk);
+
+    // IoCommits every other cycle, and all CompAcks queued back to back
+    release_edge = cycle + 4;
+    round_release[round] = release_edge;
+    for (int k = 0; k < STREAM_WRITES; k++) release_held(held[k], release_edge + 2 * k);
+    for (int k = 0; k < STREAM_READS; k++)
+      release_held(held[STREAM_WRITES+k], release_edge + k);
+    wait (!walk_running);
+    wait_retired(first, 40 * STEP, what);
+
+    // Every write and maintenance entry retires within the pick's bound of its
+    // IoDone or its commit, and the stream had some of them retire in it
+    for (int k = first; k < txns.size(); k++) begin
+      automatic int from = (txns[k].kind == IO_WRITE) ? txns[k].done : txns[k].committed;
+      if (txns[k].kind == READ) continue;
+      if (txns[k].retired - from > pick_wait_max) pick_wait_max = txns[k].retired - from;
+      if (txns[k].retired - from > PICK_BOUND)
+        fail($sformatf(
+             "%s: %s retired %0d cycles after cycle %0d, bound %0d",
+             what,
+             describe(
+                 k
+             ),
+             txns[k].retired - from,
+             from,
+             PICK_BOUND
+             ));
+      for (int run = 0; run < stream_first.size(); run++) begin
+        if ((txns[k].retired >= stream_first[run]) && (txns[k].retired <= stream_last[run]))
+          stream_picks++;
+      end
+    end
+    stream_rounds++;
+  endtask
+
+  task automatic case_stream();
+    bound_steps = 40;
+    stream_enable = 1;
+    for (int number = 0; number < STREAM_ROUNDS; number++) stream_round(number);
+    stream_enable = 0;
+    $display("CompAck streams: %0d of %0d cycles or more, longest %0d cycles", stream_long,
+             STREAM_MIN, stream_longest);
+    $display("in the streams: %0d CompAcks presented, %0d taken, %0d held back, %0d pick retirements",
+             stream_presented, stream_taken, stream_refused, stream_pick_cycles);
+    $display("I/O and maintenance retirements in a stream %0d, longest wait %0d cycles (bound %0d)",
+             stream_picks, pick_wait_max, PICK_BOUND);
+    if (stream_long < STREAM_ROUNDS)
+      fail($sformatf("only %0d CompAck streams of %0d cycles", stream_long, STREAM_MIN));
+    if (stream_picks == 0) fail("no I/O or maintenance entry retired inside a CompAck stream");
+    if (stream_presented != stream_taken + stream_refused) fail("CompAck count does not add up");
+  endtask
+
   // A last flush of every set and way, filter ways included, leaves memory
   // with the newest data and every L2 empty
   task automatic final_flush();
@@ -1159,7 +1272,7 @@ module tb_tracker_align;
     int started;
     int warm;
     // +groups=N runs only the groups of bit mask N, for triage
-    groups = 7;
+    groups = 15;
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("groups=%d", groups));
     foreach (by_txid[k]) by_txid[k] = -1;
@@ -1201,6 +1314,11 @@ module tb_tracker_align;
       case_reuse();
       $display("retirement and reuse: %0d rounds in %0d cycles", reuse_rounds, cycle - started);
     end
+    if (groups & 8) begin
+      started = cycle;
+      case_stream();
+      $display("CompAck streams: %0d rounds in %0d cycles", stream_rounds, cycle - started);
+    end
 
     final_flush();
     wait_retired(0, 40 * STEP, "final flush");
@@ -1215,6 +1333,28 @@ module tb_tracker_align;
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
     $finish;
+  end
+
+  // CompAck streams at the slice's response input. A run is a stretch of
+  // cycles with a CompAck at the port in each, whether the slice takes it or
+  // holds it back, and the pick retirements in it are counted by the tracker.
+  // This block stays last so that the processes above keep their streams.
+  always @(posedge clk) begin
+    if (!rst && stream_enable) begin
+      if (s_srsp_valid && (s_srsp_flit[`HYL_SRSP_KIND] == SRSP_ACK)) begin
+        if (stream_run == 0) stream_first.push_back(cycle);
+        stream_run++;
+        stream_presented++;
+        if (s_srsp_ready) stream_taken++;
+        else stream_refused++;
+        if (dut.u_tracker.io_retire) stream_pick_cycles++;
+      end else if (stream_run > 0) begin
+        stream_last.push_back(cycle - 1);
+        if (stream_run >= STREAM_MIN) stream_long++;
+        if (stream_run > stream_longest) stream_longest = stream_run;
+        stream_run = 0;
+      end
+    end
   end
 
 endmodule
