@@ -1049,6 +1049,16 @@ module tb_tracker_align;
             cycle + 1, index);
   endtask
 
+  // Held I/O writes, partial and full in turn, one in each set from set 5
+  task automatic hold_writes(int count, ref int held[$]);
+    int index;
+    for (int k = 0; k < count; k++) begin
+      issue(IO_WRITE, 8, (k % 2) ? OP_IO_WRITE_FULL : OP_IO_WRITE_PART, 2'd0, fresh_line(5 + k), 1,
+            0, cycle + 1, index);
+      held.push_back(index);
+    end
+  endtask
+
   task automatic reuse_round(int shift);
     string what = $sformatf("reuse round %0d", shift);
     int first = txns.size();
@@ -1066,11 +1076,7 @@ module tb_tracker_align;
     low = `HYL_LINE_W'(base + 1) << SET_W;
 
     // Fill the tracker with held writes and reads
-    for (int k = 0; k < HELD_WRITES; k++) begin
-      issue(IO_WRITE, 8, (k % 2) ? OP_IO_WRITE_FULL : OP_IO_WRITE_PART, 2'd0, fresh_line(5 + k), 1,
-            0, cycle + 1, index);
-      held.push_back(index);
-    end
+    hold_writes(HELD_WRITES, held);
     for (int k = 0; k < HELD_READS; k++) begin
       issue(READ, k % 8, read_op(), 2'd3, fresh_line(5 + $urandom_range(0, 10)), 1, 0, cycle + 1,
             index);
@@ -1158,11 +1164,7 @@ module tb_tracker_align;
     first = txns.size();
 
     // Fill the tracker with held writes and reads
-    for (int k = 0; k < STREAM_WRITES; k++) begin
-      issue(IO_WRITE, 8, (k % 2) ? OP_IO_WRITE_FULL : OP_IO_WRITE_PART, 2'd0, fresh_line(5 + k), 1,
-            0, cycle + 1, index);
-      held.push_back(index);
-    end
+    hold_writes(STREAM_WRITES, held);
     for (int k = 0; k < STREAM_READS; k++) begin
       issue(READ, k % 8, read_op(), 2'd3, fresh_line(5 + k % 11), 1, 0, cycle + 1, index);
       held.push_back(index);
