@@ -232,6 +232,7 @@ module tb_tracker_align;
     int retired;
     int ahead;
     int bound_steps;
+    int set_park;
     logic [`HYL_MEM_DATA_W-1:0] value;
   } txn_t;
 
@@ -380,6 +381,7 @@ module tb_tracker_align;
     txn.retired = -1;
     txn.ahead = 0;
     txn.bound_steps = bound_steps;
+    txn.set_park = -1;
     txn.value = '0;
     index = txns.size();
     txns.push_back(txn);
@@ -663,6 +665,11 @@ module tb_tracker_align;
         end
       end
 
+      // Passes that park on their set
+      if (dut.w_parked && (dut.u_tracker.w_final_reason == `HYL_WAIT_SET) &&
+          (dut.u_tracker.w_id < `HYL_ENTRIES) && (by_entry[dut.u_tracker.w_id] >= 0))
+        txns[by_entry[dut.u_tracker.w_id]].set_park = cycle;
+
       // Allocations
       if (s_req_valid && s_req_ready &&
           (!dut.alloc_valid || (dut.alloc_entry >= `HYL_ENTRIES))) begin
@@ -700,6 +707,7 @@ module tb_tracker_align;
             txn.done = -1;
             txn.retired = -1;
             txn.bound_steps = 40;
+            txn.set_park = -1;
             index = txns.size();
             txns.push_back(txn);
             maint_allocs++;
@@ -1008,6 +1016,7 @@ module tb_tracker_align;
   localparam int HELD_READS = 22;
   localparam int QUEUED = 24;
   int reuse_rounds = 0;
+  int reuse_deferred = 0;
   bit walk_running = 0;
 
   task automatic walk(bit flush, logic [`HYL_LINE_W-1:0] first_line,
@@ -1059,10 +1068,47 @@ module tb_tracker_align;
     end
   endtask
 
+  // A held transaction that parks on its set while another held one of the set
+  // keeps a way can go on only after the release. In the non-inclusive build
+  // this happens when its filter victim's line still sits in the way that a
+  // held read is filling, because only that read's retirement wakes the set.
+  function automatic bit blocked_by_held(int index, ref int held[$]);
+    if ((txns[index].granted >= 0) || (txns[index].set_park < 0)) return 0;
+    foreach (held[k]) begin
+      automatic int other = held[k];
+      if ((other != index) && (txns[other].granted >= 0) && (txns[other].retired < 0) &&
+          (txns[other].line[SET_W-1:0] == txns[index].line[SET_W-1:0]))
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  // Held transactions granted before the release, apart from those that wait
+  // on another held one, which get the same limit from the release
+  task automatic wait_held_granted(ref int held[$], string what, ref int deferred[$]);
+    foreach (held[k]) begin
+      automatic int waited = 0;
+      while ((txns[held[k]].granted < 0) && !blocked_by_held(
+          held[k], held
+      )) begin
+        @(posedge clk);
+        waited++;
+        if (waited > 8 * STEP) begin
+          fail($sformatf("%s: %s not granted within %0d cycles", what, describe(held[k]), 8 * STEP
+               ));
+          break;
+        end
+      end
+      if ((txns[held[k]].granted < 0) && blocked_by_held(held[k], held))
+        deferred.push_back(held[k]);
+    end
+  endtask
+
   task automatic reuse_round(int shift);
     string what = $sformatf("reuse round %0d", shift);
     int first = txns.size();
     int held[$];
+    int deferred[$];
     int index;
     int base;
     int release_edge;
@@ -1082,7 +1128,7 @@ module tb_tracker_align;
             index);
       held.push_back(index);
     end
-    foreach (held[k]) wait_granted(held[k], 8 * STEP, what);
+    wait_held_granted(held, what, deferred);
 
     // More requests wait in front of the full tracker, and the walk reserves
     for (int k = 0; k < QUEUED; k++) queue_request(k);
@@ -1101,6 +1147,13 @@ module tb_tracker_align;
     for (int k = 0; k < HELD_WRITES; k++) release_held(held[k], release_edge + k);
     for (int k = 0; k < HELD_READS; k++)
       release_held(held[HELD_WRITES+k], release_edge + shift + k);
+    foreach (deferred[k]) begin
+      automatic int waiter = deferred[k];
+      fork
+        wait_granted(waiter, 8 * STEP, what);
+      join_none
+    end
+    reuse_deferred += deferred.size();
 
     // Requests keep waiting until the walk ends, so every freed entry is contested
     for (int k = QUEUED; walk_running; k++) begin
@@ -1115,6 +1168,7 @@ module tb_tracker_align;
     bound_steps = 40;
     for (int shift = 0; shift < REUSE_ROUNDS; shift++) reuse_round(shift);
     $display("reuse: %0d full cycles, %0d maintenance entries", full_cycles, maint_allocs);
+    $display("held transactions granted only after the release %0d", reuse_deferred);
     $display("retirement pairs on the I/O and maintenance path %0d, beside a CompAck %0d",
              path_pairs, path_ack_pairs);
     $display("entries taken again next cycle after a read %0d, I/O write %0d, maintenance %0d",
