@@ -7,178 +7,22 @@ module tb_tracker_align;
   parameter int TM_LIMIT = 64;
   parameter int TC_LIMIT = 32;
   parameter int REUSE_ROUNDS = 6;
+  parameter int STREAM_ROUNDS = 4;
   parameter int WATCHDOG = 600000;
-  localparam int SLICE_ID = 0;
+  parameter int INCLUSIVE = 1;
   localparam int LAST_OFFSET = 10;
 
   // One term of the specification's retirement bound, 2 x Tm + 2 x Tc + 64,
   // taken at the limits that the models below are checked against
   localparam int STEP = 2 * TM_LIMIT + 2 * TC_LIMIT + 64;
 
-  localparam logic [1:0] GRANT_F = `HYL_GRANT_F;
-  localparam logic [1:0] GRANT_E = `HYL_GRANT_E;
-  localparam logic [1:0] GRANT_M = `HYL_GRANT_M;
-  localparam logic [1:0] GRANT_NONE = `HYL_GRANT_NONE;
-  localparam logic [2:0] OP_READ_SHARED = `HYL_REQ_READ_SHARED;
-  localparam logic [2:0] OP_READ_UNIQUE = `HYL_REQ_READ_UNIQUE;
-  localparam logic [2:0] OP_IO_WRITE_PART = `HYL_REQ_IO_WRITE_PART;
-  localparam logic [2:0] OP_IO_WRITE_FULL = `HYL_REQ_IO_WRITE_FULL;
-  localparam logic [1:0] URSP_IO_COMMIT = `HYL_URSP_IO_COMMIT;
-  localparam logic [1:0] UDAT_SNOOP = `HYL_UDAT_SNOOP;
-  localparam logic [1:0] UDAT_IO_WRITE = `HYL_UDAT_IO_WRITE;
-  localparam logic SRSP_RESP = `HYL_SRSP_SNP_RESP;
-  localparam logic SRSP_ACK = `HYL_SRSP_COMP_ACK;
-  localparam logic [1:0] FINAL_I = `HYL_FINAL_I;
-  localparam logic [1:0] FINAL_S = `HYL_FINAL_S;
-  localparam logic [1:0] FINAL_KEEP = `HYL_FINAL_KEEP;
-  localparam logic [1:0] SNP_SHARED = `HYL_SNP_SHARED;
-  localparam logic [1:0] SNP_UNIQUE = `HYL_SNP_UNIQUE;
-  localparam logic [1:0] SNP_INV = `HYL_SNP_INV;
-  localparam logic [1:0] DRSP_IO_READY = `HYL_DRSP_IO_READY;
-  localparam logic [1:0] DRSP_IO_DONE = `HYL_DRSP_IO_DONE;
-  localparam logic [2:0] MY_SLICE = SLICE_ID;
-  localparam logic [3:0] IO_AGENT = `HYL_IO_AGENT;
+  localparam logic [`HYL_COS_MASKS_W-1:0] COS_MASKS_START = {
+    16'hffff, 16'h0010, 16'h0006, 16'h0001
+  };
 
-  bit   clk = 0;
-  logic rst = 1;
-  int   cycle = 0;
-  int   seed = 1;
+  `include "tracker_harness.svh"
 
-  always #5 clk = ~clk;
-  always @(posedge clk) cycle <= cycle + 1;
-
-  // Slice ports
-  logic init_done;
-  logic s_req_valid;
-  logic s_req_ready;
-  logic [`HYL_AGENT_W+`HYL_REQ_W-1:0] s_req_flit;
-  logic s_ursp_valid;
-  logic s_ursp_ready;
-  logic [`HYL_AGENT_W+`HYL_URSP_W-1:0] s_ursp_flit;
-  logic s_srsp_valid;
-  logic s_srsp_ready;
-  logic [`HYL_AGENT_W+`HYL_SRSP_W-1:0] s_srsp_flit;
-  logic s_udat_valid;
-  logic s_udat_ready;
-  logic [`HYL_AGENT_W+`HYL_UDAT_W-1:0] s_udat_flit;
-  logic m_snp_valid;
-  logic m_snp_ready;
-  logic [`HYL_CORE_W+`HYL_SNP_W-1:0] m_snp_flit;
-  logic m_drsp_valid;
-  logic m_drsp_ready;
-  logic [`HYL_AGENT_W+`HYL_DRSP_W-1:0] m_drsp_flit;
-  logic [`HYL_NUM_AGENTS-1:0] m_ddat_req;
-  logic m_ddat_go;
-  logic [`HYL_AGENT_W-1:0] m_ddat_go_agent;
-  logic m_ddat_valid;
-  logic [`HYL_DDAT_W-1:0] m_ddat_flit;
-  logic m_mem_rd_valid;
-  logic m_mem_rd_ready;
-  logic [`HYL_ENTRY_W-1:0] m_mem_rd_id;
-  logic [`HYL_LINE_W-1:0] m_mem_rd_line;
-  logic s_mem_rdata_valid;
-  logic s_mem_rdata_ready;
-  logic [`HYL_ENTRY_W-1:0] s_mem_rdata_id;
-  logic [`HYL_MEM_DATA_W-1:0] s_mem_rdata;
-  logic s_mem_rdata_err;
-  logic m_mem_wr_valid;
-  logic m_mem_wr_ready;
-  logic [4:0] m_mem_wr_id;
-  logic [`HYL_LINE_W-1:0] m_mem_wr_line;
-  logic [`HYL_MEM_DATA_W-1:0] m_mem_wr_data;
-  logic s_mem_wresp_valid;
-  logic [4:0] s_mem_wresp_id;
-  logic s_mem_wresp_err;
-  logic [`HYL_EVT_W-1:0] evt;
-  logic ecc_err_valid;
-  logic [1:0] ecc_err_bank;
-  logic [12:0] ecc_err_row;
-  logic mem_wr_err;
-
-  // Configuration and maintenance inputs
-  logic [`HYL_COS_MASKS_W-1:0] cos_masks = {16'hffff, 16'h0010, 16'h0006, 16'h0001};
-  logic [`HYL_WAYS-1:0] io_mask = 16'h0003;
-  logic mask_update = 1'b0;
-
-  logic maint_start = 1'b0;
-  logic maint_flush = 1'b0;
-  logic maint_range = 1'b0;
-  logic [SET_W-1:0] maint_first_set = '0;
-  logic [SET_W-1:0] maint_last_set = '0;
-  logic [`HYL_WAYS-1:0] maint_llc_ways = '0;
-  logic [`HYL_LINE_W-1:0] maint_first_line = '0;
-  logic [`HYL_LINE_W-1:0] maint_last_line = '0;
-  logic maint_done;
-
-  hyl_slice #(
-      .SLICE_ID (SLICE_ID),
-      .INCLUSIVE(1),
-      .SET_W    (SET_W)
-  ) dut (
-      .clk              (clk),
-      .rst              (rst),
-      .init_done        (init_done),
-      .s_req_valid      (s_req_valid),
-      .s_req_ready      (s_req_ready),
-      .s_req_flit       (s_req_flit),
-      .s_ursp_valid     (s_ursp_valid),
-      .s_ursp_ready     (s_ursp_ready),
-      .s_ursp_flit      (s_ursp_flit),
-      .s_srsp_valid     (s_srsp_valid),
-      .s_srsp_ready     (s_srsp_ready),
-      .s_srsp_flit      (s_srsp_flit),
-      .s_udat_valid     (s_udat_valid),
-      .s_udat_ready     (s_udat_ready),
-      .s_udat_flit      (s_udat_flit),
-      .m_snp_valid      (m_snp_valid),
-      .m_snp_ready      (m_snp_ready),
-      .m_snp_flit       (m_snp_flit),
-      .m_drsp_valid     (m_drsp_valid),
-      .m_drsp_ready     (m_drsp_ready),
-      .m_drsp_flit      (m_drsp_flit),
-      .m_ddat_req       (m_ddat_req),
-      .m_ddat_go        (m_ddat_go),
-      .m_ddat_go_agent  (m_ddat_go_agent),
-      .m_ddat_valid     (m_ddat_valid),
-      .m_ddat_flit      (m_ddat_flit),
-      .m_mem_rd_valid   (m_mem_rd_valid),
-      .m_mem_rd_ready   (m_mem_rd_ready),
-      .m_mem_rd_id      (m_mem_rd_id),
-      .m_mem_rd_line    (m_mem_rd_line),
-      .s_mem_rdata_valid(s_mem_rdata_valid),
-      .s_mem_rdata_ready(s_mem_rdata_ready),
-      .s_mem_rdata_id   (s_mem_rdata_id),
-      .s_mem_rdata      (s_mem_rdata),
-      .s_mem_rdata_err  (s_mem_rdata_err),
-      .m_mem_wr_valid   (m_mem_wr_valid),
-      .m_mem_wr_ready   (m_mem_wr_ready),
-      .m_mem_wr_id      (m_mem_wr_id),
-      .m_mem_wr_line    (m_mem_wr_line),
-      .m_mem_wr_data    (m_mem_wr_data),
-      .s_mem_wresp_valid(s_mem_wresp_valid),
-      .s_mem_wresp_id   (s_mem_wresp_id),
-      .s_mem_wresp_err  (s_mem_wresp_err),
-      .cfg_cos_masks    (cos_masks),
-      .cfg_io_mask      (io_mask),
-      .cfg_repl_mode    (2'd2),
-      .cfg_mask_update  (mask_update),
-      .maint_start      (maint_start),
-      .maint_flush      (maint_flush),
-      .maint_range      (maint_range),
-      .maint_first_set  (maint_first_set),
-      .maint_last_set   (maint_last_set),
-      .maint_llc_ways   (maint_llc_ways),
-      .maint_filter_ways('0),
-      .maint_first_line (maint_first_line),
-      .maint_last_line  (maint_last_line),
-      .maint_done       (maint_done),
-      .evt              (evt),
-      .ecc_err_valid    (ecc_err_valid),
-      .ecc_err_bank     (ecc_err_bank),
-      .ecc_err_row      (ecc_err_row),
-      .mem_wr_err       (mem_wr_err)
-  );
-
+  int seed = 1;
   int errors = 0;
 
   task automatic fail(string message);
@@ -207,17 +51,11 @@ module tb_tracker_align;
     logic [`HYL_LINE_W-1:0] line;
   } mem_op_t;
 
-  logic [`HYL_MEM_DATA_W-1:0] mem[logic [`HYL_LINE_W-1:0]];
   mem_op_t read_queue[$];
   mem_op_t write_queue[$];
   int read_since = -1;
   int write_since = -1;
   int rdata_since = 0;
-
-  function automatic logic [`HYL_MEM_DATA_W-1:0] mem_get(logic [`HYL_LINE_W-1:0] line);
-    if (!mem.exists(line)) mem[line] = {16{line[31:0] ^ 32'h5a5a0000}};
-    return mem[line];
-  endfunction
 
   always @(posedge clk) begin
     m_mem_rd_ready <= $urandom_range(0, 3) != 0;
@@ -360,33 +198,11 @@ module tb_tracker_align;
     m_drsp_ready <= $urandom_range(0, 3) != 0;
   end
 
-  // Read-data match: a go answers a request of two cycles before and never
-  // comes two cycles running
-  int go_pointer = 0;
-  logic [`HYL_NUM_AGENTS-1:0] ddat_req_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      ddat_req_reg <= '0;
-    end else begin
-      ddat_req_reg <= m_ddat_req & ~(m_ddat_go ? (`HYL_NUM_AGENTS'(1) << m_ddat_go_agent) : '0);
-    end
-  end
-
-  always @(posedge clk) begin
-    m_ddat_go <= 1'b0;
-    if (!rst && !m_ddat_go) begin
-      for (int k = 0; k < `HYL_NUM_AGENTS; k++) begin
-        automatic int agent = (go_pointer + k) % `HYL_NUM_AGENTS;
-        if (ddat_req_reg[agent] && ($urandom_range(0, 1) != 0)) begin
-          m_ddat_go <= 1'b1;
-          m_ddat_go_agent <= 4'(agent);
-          go_pointer = agent + 1;
-          break;
-        end
-      end
-    end
-  end
+  // The read-data match of the harness starts here, behind the memory and
+  // fabric models, because the simulator seeds each process by its place in
+  // the module and those models keep their random streams this way
+  initial match_requests();
+  initial match_go();
 
   // Transactions
   typedef enum int {
@@ -416,6 +232,7 @@ module tb_tracker_align;
     int retired;
     int ahead;
     int bound_steps;
+    int set_park;
     logic [`HYL_MEM_DATA_W-1:0] value;
   } txn_t;
 
@@ -464,29 +281,8 @@ module tb_tracker_align;
     );
   endfunction
 
-  // L2 models of the eight cores
-  typedef enum {
-    I,
-    S,
-    E,
-    M,
-    F
-  } state_t;
-
-  state_t state[8][logic [`HYL_LINE_W-1:0]];
-  logic [`HYL_MEM_DATA_W-1:0] data[8][logic [`HYL_LINE_W-1:0]];
-  logic [`HYL_MEM_DATA_W-1:0] golden[logic [`HYL_LINE_W-1:0]];
+  // First data beats, by txid
   logic [`HYL_BEAT_W-1:0] beat0[64];
-
-  function automatic state_t state_of(int core, logic [`HYL_LINE_W-1:0] line);
-    return state[core].exists(line) ? state[core][line] : I;
-  endfunction
-
-  function automatic void store(int core, logic [`HYL_LINE_W-1:0] line);
-    data[core][line] = {$urandom, $urandom, data[core][line][447:0]};
-    state[core][line] = M;
-    golden[line] = data[core][line];
-  endfunction
 
   // Fresh lines of slice 0 in a chosen set, never requested before
   int tag_cursor[1 << SET_W];
@@ -585,6 +381,7 @@ module tb_tracker_align;
     txn.retired = -1;
     txn.ahead = 0;
     txn.bound_steps = bound_steps;
+    txn.set_park = -1;
     txn.value = '0;
     index = txns.size();
     txns.push_back(txn);
@@ -868,6 +665,11 @@ module tb_tracker_align;
         end
       end
 
+      // Passes that park on their set
+      if (dut.w_parked && (dut.u_tracker.w_final_reason == `HYL_WAIT_SET) &&
+          (dut.u_tracker.w_id < `HYL_ENTRIES) && (by_entry[dut.u_tracker.w_id] >= 0))
+        txns[by_entry[dut.u_tracker.w_id]].set_park = cycle;
+
       // Allocations
       if (s_req_valid && s_req_ready &&
           (!dut.alloc_valid || (dut.alloc_entry >= `HYL_ENTRIES))) begin
@@ -905,6 +707,7 @@ module tb_tracker_align;
             txn.done = -1;
             txn.retired = -1;
             txn.bound_steps = 40;
+            txn.set_park = -1;
             index = txns.size();
             txns.push_back(txn);
             maint_allocs++;
@@ -1213,6 +1016,7 @@ module tb_tracker_align;
   localparam int HELD_READS = 22;
   localparam int QUEUED = 24;
   int reuse_rounds = 0;
+  int reuse_deferred = 0;
   bit walk_running = 0;
 
   task automatic walk(bit flush, logic [`HYL_LINE_W-1:0] first_line,
@@ -1254,10 +1058,57 @@ module tb_tracker_align;
             cycle + 1, index);
   endtask
 
+  // Held I/O writes, partial and full in turn, one in each set from set 5
+  task automatic hold_writes(int count, ref int held[$]);
+    int index;
+    for (int k = 0; k < count; k++) begin
+      issue(IO_WRITE, 8, (k % 2) ? OP_IO_WRITE_FULL : OP_IO_WRITE_PART, 2'd0, fresh_line(5 + k), 1,
+            0, cycle + 1, index);
+      held.push_back(index);
+    end
+  endtask
+
+  // A held transaction that parks on its set while another held one of the set
+  // keeps a way can go on only after the release. In the non-inclusive build
+  // this happens when its filter victim's line still sits in the way that a
+  // held read is filling, because only that read's retirement wakes the set.
+  function automatic bit blocked_by_held(int index, ref int held[$]);
+    if ((txns[index].granted >= 0) || (txns[index].set_park < 0)) return 0;
+    foreach (held[k]) begin
+      automatic int other = held[k];
+      if ((other != index) && (txns[other].granted >= 0) && (txns[other].retired < 0) &&
+          (txns[other].line[SET_W-1:0] == txns[index].line[SET_W-1:0]))
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  // Held transactions granted before the release, apart from those that wait
+  // on another held one, which get the same limit from the release
+  task automatic wait_held_granted(ref int held[$], string what, ref int deferred[$]);
+    foreach (held[k]) begin
+      automatic int waited = 0;
+      while ((txns[held[k]].granted < 0) && !blocked_by_held(
+          held[k], held
+      )) begin
+        @(posedge clk);
+        waited++;
+        if (waited > 8 * STEP) begin
+          fail($sformatf("%s: %s not granted within %0d cycles", what, describe(held[k]), 8 * STEP
+               ));
+          break;
+        end
+      end
+      if ((txns[held[k]].granted < 0) && blocked_by_held(held[k], held))
+        deferred.push_back(held[k]);
+    end
+  endtask
+
   task automatic reuse_round(int shift);
     string what = $sformatf("reuse round %0d", shift);
     int first = txns.size();
     int held[$];
+    int deferred[$];
     int index;
     int base;
     int release_edge;
@@ -1271,17 +1122,13 @@ module tb_tracker_align;
     low = `HYL_LINE_W'(base + 1) << SET_W;
 
     // Fill the tracker with held writes and reads
-    for (int k = 0; k < HELD_WRITES; k++) begin
-      issue(IO_WRITE, 8, (k % 2) ? OP_IO_WRITE_FULL : OP_IO_WRITE_PART, 2'd0, fresh_line(5 + k), 1,
-            0, cycle + 1, index);
-      held.push_back(index);
-    end
+    hold_writes(HELD_WRITES, held);
     for (int k = 0; k < HELD_READS; k++) begin
       issue(READ, k % 8, read_op(), 2'd3, fresh_line(5 + $urandom_range(0, 10)), 1, 0, cycle + 1,
             index);
       held.push_back(index);
     end
-    foreach (held[k]) wait_granted(held[k], 8 * STEP, what);
+    wait_held_granted(held, what, deferred);
 
     // More requests wait in front of the full tracker, and the walk reserves
     for (int k = 0; k < QUEUED; k++) queue_request(k);
@@ -1300,6 +1147,13 @@ module tb_tracker_align;
     for (int k = 0; k < HELD_WRITES; k++) release_held(held[k], release_edge + k);
     for (int k = 0; k < HELD_READS; k++)
       release_held(held[HELD_WRITES+k], release_edge + shift + k);
+    foreach (deferred[k]) begin
+      automatic int waiter = deferred[k];
+      fork
+        wait_granted(waiter, 8 * STEP, what);
+      join_none
+    end
+    reuse_deferred += deferred.size();
 
     // Requests keep waiting until the walk ends, so every freed entry is contested
     for (int k = QUEUED; walk_running; k++) begin
@@ -1314,6 +1168,7 @@ module tb_tracker_align;
     bound_steps = 40;
     for (int shift = 0; shift < REUSE_ROUNDS; shift++) reuse_round(shift);
     $display("reuse: %0d full cycles, %0d maintenance entries", full_cycles, maint_allocs);
+    $display("held transactions granted only after the release %0d", reuse_deferred);
     $display("retirement pairs on the I/O and maintenance path %0d, beside a CompAck %0d",
              path_pairs, path_ack_pairs);
     $display("entries taken again next cycle after a read %0d, I/O write %0d, maintenance %0d",
@@ -1329,8 +1184,116 @@ module tb_tracker_align;
       fail("no maintenance entry was taken again at once");
   endtask
 
-  // A last flush of every set and way leaves memory with the newest data and
-  // every L2 empty
+  // I/O writes and maintenance entries that want to retire while a CompAck
+  // reaches the slice in every cycle. Each round starts from empty caches, so
+  // no snoop response comes between the CompAcks.
+  localparam int STREAM_WRITES = 8;
+  localparam int STREAM_READS = 24;
+  localparam int PICK_BOUND = 2 * `HYL_ENTRIES + 1;
+  localparam int STREAM_MIN = 30;
+  int stream_rounds = 0;
+  int stream_picks = 0;
+  int pick_wait_max = 0;
+  int stream_first[$];
+  int stream_last[$];
+  bit stream_enable = 0;
+  int stream_run = 0;
+  int stream_long = 0;
+  int stream_longest = 0;
+  int stream_presented = 0;
+  int stream_taken = 0;
+  int stream_refused = 0;
+  int stream_pick_cycles = 0;
+
+  task automatic stream_round(int number);
+    string what = $sformatf("CompAck stream round %0d", number);
+    int first;
+    int held[$];
+    int index;
+    int release_edge;
+    int base;
+    logic [`HYL_LINE_W-1:0] low;
+    final_flush();
+    round++;
+    first = txns.size();
+
+    // Fill the tracker with held writes and reads
+    hold_writes(STREAM_WRITES, held);
+    for (int k = 0; k < STREAM_READS; k++) begin
+      issue(READ, k % 8, read_op(), 2'd3, fresh_line(5 + k % 11), 1, 0, cycle + 1, index);
+      held.push_back(index);
+    end
+    foreach (held[k]) wait_granted(held[k], 8 * STEP, what);
+
+    // A clean walk over lines above every tag in use, which no cache holds,
+    // waits for the next free entry. The range stays under 2 ** (SET_W + 4)
+    // lines, above which this reduced build walks by sets and finds nothing.
+    base = 0;
+    foreach (tag_cursor[set]) if (tag_cursor[set] > base) base = tag_cursor[set];
+    foreach (tag_cursor[set]) tag_cursor[set] = base + 16;
+    low = `HYL_LINE_W'(base + 1) << SET_W;
+    walk_running = 1;
+    fork
+      begin
+        walk(1'b0, low, low + 200);
+        walk_running = 0;
+      end
+    join_none
+    repeat (20) @(posedge clk);
+
+    // IoCommits every other cycle, and all CompAcks queued back to back
+    release_edge = cycle + 4;
+    round_release[round] = release_edge;
+    for (int k = 0; k < STREAM_WRITES; k++) release_held(held[k], release_edge + 2 * k);
+    for (int k = 0; k < STREAM_READS; k++)
+      release_held(held[STREAM_WRITES+k], release_edge + k);
+    wait (!walk_running);
+    wait_retired(first, 40 * STEP, what);
+
+    // Every write and maintenance entry retires within the pick's bound of its
+    // IoDone or its commit, and the stream had some of them retire in it
+    for (int k = first; k < txns.size(); k++) begin
+      automatic int from = (txns[k].kind == IO_WRITE) ? txns[k].done : txns[k].committed;
+      if (txns[k].kind == READ) continue;
+      if (txns[k].retired - from > pick_wait_max) pick_wait_max = txns[k].retired - from;
+      if (txns[k].retired - from > PICK_BOUND)
+        fail($sformatf(
+             "%s: %s retired %0d cycles after cycle %0d, bound %0d",
+             what,
+             describe(
+                 k
+             ),
+             txns[k].retired - from,
+             from,
+             PICK_BOUND
+             ));
+      for (int run = 0; run < stream_first.size(); run++) begin
+        if ((txns[k].retired >= stream_first[run]) && (txns[k].retired <= stream_last[run]))
+          stream_picks++;
+      end
+    end
+    stream_rounds++;
+  endtask
+
+  task automatic case_stream();
+    bound_steps = 40;
+    stream_enable = 1;
+    for (int number = 0; number < STREAM_ROUNDS; number++) stream_round(number);
+    stream_enable = 0;
+    $display("CompAck streams: %0d of %0d cycles or more, longest %0d cycles", stream_long,
+             STREAM_MIN, stream_longest);
+    $display("in the streams: %0d CompAcks presented, %0d taken, %0d held back, %0d pick retirements",
+             stream_presented, stream_taken, stream_refused, stream_pick_cycles);
+    $display("I/O and maintenance retirements in a stream %0d, longest wait %0d cycles (bound %0d)",
+             stream_picks, pick_wait_max, PICK_BOUND);
+    if (stream_long < STREAM_ROUNDS)
+      fail($sformatf("only %0d CompAck streams of %0d cycles", stream_long, STREAM_MIN));
+    if (stream_picks == 0) fail("no I/O or maintenance entry retired inside a CompAck stream");
+    if (stream_presented != stream_taken + stream_refused) fail("CompAck count does not add up");
+  endtask
+
+  // A last flush of every set and way, filter ways included, leaves memory
+  // with the newest data and every L2 empty
   task automatic final_flush();
     int waited = 0;
     maint_flush <= 1'b1;
@@ -1338,6 +1301,7 @@ module tb_tracker_align;
     maint_first_set <= '0;
     maint_last_set <= '1;
     maint_llc_ways <= '1;
+    maint_filter_ways <= (INCLUSIVE != 0) ? '0 : '1;
     @(posedge clk);
     maint_start <= 1'b1;
     @(posedge clk);
@@ -1364,7 +1328,7 @@ module tb_tracker_align;
     int started;
     int warm;
     // +groups=N runs only the groups of bit mask N, for triage
-    groups = 7;
+    groups = 15;
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("groups=%d", groups));
     foreach (by_txid[k]) by_txid[k] = -1;
@@ -1406,6 +1370,11 @@ module tb_tracker_align;
       case_reuse();
       $display("retirement and reuse: %0d rounds in %0d cycles", reuse_rounds, cycle - started);
     end
+    if (groups & 8) begin
+      started = cycle;
+      case_stream();
+      $display("CompAck streams: %0d rounds in %0d cycles", stream_rounds, cycle - started);
+    end
 
     final_flush();
     wait_retired(0, 40 * STEP, "final flush");
@@ -1420,6 +1389,28 @@ module tb_tracker_align;
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
     $finish;
+  end
+
+  // CompAck streams at the slice's response input. A run is a stretch of
+  // cycles with a CompAck at the port in each, whether the slice takes it or
+  // holds it back, and the pick retirements in it are counted by the tracker.
+  // This block stays last so that the processes above keep their streams.
+  always @(posedge clk) begin
+    if (!rst && stream_enable) begin
+      if (s_srsp_valid && (s_srsp_flit[`HYL_SRSP_KIND] == SRSP_ACK)) begin
+        if (stream_run == 0) stream_first.push_back(cycle);
+        stream_run++;
+        stream_presented++;
+        if (s_srsp_ready) stream_taken++;
+        else stream_refused++;
+        if (dut.u_tracker.io_retire) stream_pick_cycles++;
+      end else if (stream_run > 0) begin
+        stream_last.push_back(cycle - 1);
+        if (stream_run >= STREAM_MIN) stream_long++;
+        if (stream_run > stream_longest) stream_longest = stream_run;
+        stream_run = 0;
+      end
+    end
   end
 
 endmodule
