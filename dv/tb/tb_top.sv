@@ -2597,6 +2597,7 @@ module tb_top #(
   `include "tb_tests_held.svh"
   `include "tb_tests_filter_paths.svh"
   `include "tb_tests_reach.svh"
+  `include "tb_tests_window.svh"
 
   // Test selection
 
@@ -2742,6 +2743,7 @@ module tb_top #(
       "t_held_writes":         t_held_writes();
       "t_filter_io_read_dropped": t_filter_io_read_dropped();
       "t_reach_held_way":      t_reach_held_way();
+      "t_readshared_way_writeback": t_readshared_way_writeback();
       default:              $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();
