@@ -229,19 +229,13 @@ present. Every other gap is listed with its reason.
   external delays.
 - `make gate-test` runs without the bound checkers, whose modules are gone
   from the netlist.
-- Five mutant rows survive because they are proved equivalent, and one is
-  waived. M021, M035 and M038 write the value their line already writes
+- Five mutant rows survive because they are proved equivalent. M021, M035 and M038 write the value their line already writes
   (the drawing script no longer offers such a fault), M027 changes a reset
   value that is rewritten before any read, and M048 reaches only a tie-off
   of the inclusive build. Each proof is a task of `make -C formal equiv`.
   Drawn rows stay in the table, so real faults on the lines next to the
   first three were added as new rows (M093, M099 and M103), and tests kill
-  them. M039 (the non-inclusive action table's lock of the way that a dirty
-  ReadShared answer is written into) is waived: with the fault the way is
-  unlocked only between the home pass and its VICT pass, which locks it
-  again, and no test was found that makes another pass write or victimize
-  the way in that window. It is not proved equivalent, and a test for that
-  window is missing.
+  them.
 - `make formal` as a whole is not in CI. `make formal-quick` in CI runs the
   28 tasks that decide in seconds, three mutant proofs among them. On this
   RTL the longest task of `make formal` took 161 s (the fabric's upstream
@@ -326,15 +320,25 @@ present. Every other gap is listed with its reason.
   the tail. t_order_snpq_set_leave and t_order_set_rejoin were written for
   them and pass in both builds. Whether they reach the suspected paths was
   not checked.
-- t_maint_flush_ackstorm gives each slice a CompAck in 43 to 47% of its
-  cycles, not in every cycle, because read hits give a slice at most one
-  CompAck every two cycles. The registered retirement pick's patience rule
-  under a CompAck in every cycle is checked by the tracker checker's bound
-  assertion (65 cycles) in every test but reached by no test.
-- tb_tracker_align copies its slice harness from tb_tracker and runs
-  the inclusive build only. A Comp or WbAck waits for its entry's commit by
-  the RTL's own rule, and only read data is checked against the commit by a
-  test.
+- At the ports, t_maint_flush_ackstorm gives each slice a CompAck in 43 to
+  47% of its cycles, because read hits give a slice at most one CompAck
+  every two cycles. The tracker bench tb_tracker_align gives the tracker a
+  CompAck in every cycle for stretches of 30 to 34 cycles while I/O and
+  maintenance retirements wait, in both builds. Every such retirement went
+  through the patience rule and retired within 11 cycles (the checker's
+  bound is 65). A stretch is limited to about 34 CompAcks by the 32 entries
+  that the bench can hold ungranted, so no test keeps CompAcks coming for
+  as long as the bound.
+- A Comp or WbAck waits for its entry's commit by the RTL's own rule, and
+  only read data is checked against the commit by a test
+  (tb_tracker_align).
+- In the non-inclusive build a miss whose filter victim's line sits in an
+  LLC way that another entry holds parks on its set until a way holder of
+  the set retires, even when that holder's fill has already moved the
+  victim's line out of the LLC, because a fill is not a wake event. The wait
+  ends with the holder's CompAck. tb_tracker_align_noninc, whose bench holds
+  CompAcks back on purpose, showed it once (a ReadUnique that waited for
+  the release of the held entries).
 - The whole-cache flush and threshold tests run one to five minutes each,
   because a walk by sets makes 16,384 or 28,672 visits a slice. The bound
   checkers take 40 to 50% of the simulator's user time and up to about
