@@ -378,6 +378,90 @@
     foreach (spread[k]) lines.push_back(spread[k]);
   endfunction
 
+  // A one-line range under traffic, checked as range_phase checks it but timed
+  // from the start write to the rise of irq with only MAINT_DONE enabled. The
+  // memory latency is fixed for the phase because a random write latency and a
+  // 35-cycle poll of MAINT_STATUS would otherwise make up most of the figure.
+  task automatic one_line_phase(string name, bit flush, longint line, longint held[$],
+                                longint traffic[$]);
+    longint extra[$];
+    longint quiet[$];
+    int states[$];
+    int per_line[longint];
+    longint per_slice[`HYL_NUM_SLICES];
+    longint total;
+    longint elapsed;
+    longint bound;
+    bit [31:0] status;
+    maint_op_t op;
+    int first;
+    int fixed_latency;
+    int latency_min;
+    int latency_max;
+    int ready_pct;
+    int read_error_pct;
+    int write_error_pct;
+
+    fixed_latency   = g_mem[0].u_mem.fixed_latency;
+    latency_min     = g_mem[0].u_mem.latency_min;
+    latency_max     = g_mem[0].u_mem.latency_max;
+    ready_pct       = g_mem[0].u_mem.ready_pct;
+    read_error_pct  = g_mem[0].u_mem.read_error_pct;
+    write_error_pct = g_mem[0].u_mem.write_error_pct;
+    set_memory(40, 10, 80, 100, 0, 0);
+
+    // Held lines and background traffic
+    for (int c = 0; c < CORES; c++) l2_cfg[c].cos = 0;
+    foreach (held[k]) remember(held[k]);
+    foreach (traffic[k]) remember(traffic[k]);
+    maint_hold(held, extra);
+    quiet = held;
+    l2_snapshot(quiet, states);
+    u_io.touched.delete();
+    maint_background(traffic, 1'b1);
+    apb_write(REG_IRQ_ENABLE, IRQ_MAINT_DONE);
+    wait_cycles(100 + $urandom_range(200));
+
+    // Start, then watch irq every cycle
+    op    = maint_range(flush, line, line);
+    first = commit_log.size();
+    bound = maint_traffic_bound(op, 0);
+    if (irq) tb_error($sformatf("%s: irq high before the start", name));
+    maint_start(op);
+    while (!irq && cycle - maint_start_cycle <= bound) @(posedge clk);
+    elapsed = cycle - maint_start_cycle;
+    if (!irq) begin
+      tb_error($sformatf("%s: no MAINT_DONE interrupt within the bound under traffic, %0d cycles",
+                         name, bound));
+      ->dump_open;
+    end
+    maint_wait(op, bound, status);
+    if (status & MAINT_WR_ERR) tb_error($sformatf("%s: WR_ERR without a write error", name));
+    apb_write(REG_IRQ_ENABLE, 0);
+    $display("MEASURE %s_cycles=%0d bound=%0d form=%s", name, elapsed, bound,
+             maint_by_address(op) ? "address" : "sets");
+    maint_quiet_down(1'b1);
+    set_memory(fixed_latency, latency_min, latency_max, ready_pct, read_error_pct,
+               write_error_pct);
+
+    // One commit, and the held lines as the operation leaves them
+    maint_commits(first, per_line, per_slice);
+    total = 0;
+    foreach (per_slice[s]) total += per_slice[s];
+    if (maint_by_address(op) && total != 1)
+      tb_error($sformatf("%s: %0d maintenance commits for a walk by address of one line", name,
+                         total));
+    for (int k = quiet.size() - 1; k >= 0; k--) begin
+      if (u_io.touched.exists(quiet[k])) begin
+        quiet.delete(k);
+        for (int c = CORES - 1; c >= 0; c--) states.delete(k * CORES + c);
+      end
+    end
+    check_memory(quiet, name);
+    if (flush) check_flushed(quiet, name);
+    else check_l2_unchanged(quiet, states, name);
+  endtask
+
   task automatic t_maint_range_addr();
     longint page;
     longint held[$];
@@ -394,9 +478,8 @@
       line_span(page, 8, 8, held);
       line_span(page, 16, 23, traffic);
       outside_lines(traffic);
-      untouched.delete();
-      range_phase(round ? "one_line_clean" : "one_line_flush", !round, page + 8, page + 8, held,
-                  traffic, untouched);
+      one_line_phase(round ? "one_line_clean" : "one_line_flush", !round, page + 8, held,
+                     traffic);
     end
 
     // A 4 KiB page: held lines, lines under traffic and lines nobody touches
