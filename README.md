@@ -80,7 +80,7 @@ listed with their reasons under Known issues.
   walked by every slice with up to four transactions in flight while core and
   I/O traffic go on, and reported done only after every memory write it
   caused has its response. A range smaller than a slice's 16,384 line places
-  is walked by address, so a one-line flush takes about a hundred cycles. A
+  is walked by address, so a one-line flush takes about 75 cycles. A
   waiting scan gets a pipeline pass within 16 cycles and a maintenance
   transaction takes the next free tracker entry, so a walk finishes within a
   stated bound under full traffic.
@@ -179,7 +179,7 @@ runs each step.
 | Flush under CompAcks in 43 to 47% of a slice's cycles, worst retirement | the specification's retirement bound (16,640 cycles in the test) | 384 cycles inclusive, 457 non-inclusive | `make test` (t_maint_flush_ackstorm) |
 | All traffic in one tag bank, WriteBacks and fills among reads, worst retirement | the specification's retirement bound (26,560 cycles in the test) | 814 cycles inclusive, 1,272 non-inclusive | `make test` (t_one_tag_bank) |
 | Whole-cache flush under saturating core and I/O traffic, cycles | the specification's walk bound (17.3 M inclusive, 30.8 M non-inclusive in the test) | 68,638 inclusive, 120,438 non-inclusive | `make test` (t_maint_flush_saturated) |
-| One-line range flush, cycles | none set | 143 inclusive, 73 non-inclusive | `make test` (t_maint_range_addr) |
+| One-line range flush under traffic, from the start write to the interrupt, memory latency fixed at 40 cycles | none set | 73 inclusive, 74 non-inclusive | `make test` (t_maint_range_addr) |
 | Random regression, three tests, 50 seeds of 100,000 cycles in each build | every run passes | not run on this RTL; on the earlier RTL 96 of the 300 runs were made, seeds 1001 to 1016, and all passed (see known issues) | `make regress` |
 | Proofs | every task decides and passes | 37 of 37 pass | `make formal` |
 | Protocol, credit and pipeline models | every run passes | 10 of 10 runs pass | `make model` |
