@@ -578,3 +578,25 @@ listed in the models document.
      - ``t_held_writes`` (held fills and home passes that would write, with
        the tag pipeline checker's assertion that a held pass writes no tag
        and no data), ``make lint``, ``make test``, the match's proofs
+   * - 53
+     - Two pieces of the action tables were never reached. A request or
+       maintenance pass that is not its line's head cannot occur, because
+       such entries join their line's list when they are allocated and ask
+       for a pass only at its head. The memory handler and the data buffer
+       each registered the same seven bits of the memory read completion.
+     - area
+     - Neither table tests the head bit on a request pass, and the tag
+       pipeline checker asserts that a request pass is its line's head. The
+       handler and the tracker take the completion from the buffer's
+       register, 7 flops a slice fewer.
+     - Tag pipeline checker in every top-level test, ``tb_mem_handler``,
+       ``tb_data_buffer``, the memory handler's proofs, ``make synth``
+   * - 54
+     - Mutant M039, the lock of the way into which a ReadShared's dirty
+       snoop data is written before it goes to memory, survived every test.
+       With the fault the way is unlocked from that pass until the grant, and
+       a WriteBack that misses the LLC can write its line into the way.
+     - verification gap
+     - A test releases a WriteBack of another line of the set at a sweep of
+       offsets around the owner's answer, under a one-way class mask.
+     - ``t_readshared_way_writeback`` kills M039
