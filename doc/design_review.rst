@@ -550,8 +550,9 @@ listed in the models document.
        cycle. The checker asserts that a wanting entry retires within 65
        cycles.
      - ``t_maint_flush_saturated``, ``t_maint_flush_ackstorm``,
-       ``tb_tracker_align``, tracker checker. Read hits give a slice at most
-       one CompAck every two cycles, so no test has a CompAck in every cycle.
+       ``tb_tracker_align`` (both builds, CompAcks in every cycle for
+       stretches of up to 34 cycles against waiting retirements), tracker
+       checker
    * - 51
      - A slice-level test found a fill's first beat leaving the slice one
        cycle before its commit. A go answers a request of two cycles before,
