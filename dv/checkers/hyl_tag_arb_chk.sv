@@ -129,17 +129,23 @@ module hyl_tag_arb_chk #(
     for (int r = 0; r < NUM_REQ; r++) above[r] = r > int'(grant_id);
   end
 
-  for (genvar c = 0; c < 3; c++) begin : g_pointer
-    wire class_granted = grant_valid && !grant_scan && (cand_class == 2'(c));
+  // The grant of each class is a vector outside the loop, because Verilator
+  // samples a wire declared inside a generate loop under $past from its
+  // first copy only
+  logic [2:0] class_granted;
+  always_comb begin
+    for (int c = 0; c < 3; c++) class_granted[c] = grant_valid && !grant_scan && (cand_class == 2'(c));
+  end
 
+  for (genvar c = 0; c < 3; c++) begin : g_pointer
     a_pointer_still :
     assert property (@(posedge clk) disable iff (rst)
-        !class_granted |=> $stable(rr_mask[c*NUM_REQ+:NUM_REQ]))
+        !class_granted[c] |=> $stable(rr_mask[c*NUM_REQ+:NUM_REQ]))
     else $error("hyl_tag_arb: class %0d pointer moved without a grant", c);
 
     a_pointer_moves :
     assert property (@(posedge clk) disable iff (rst)
-        class_granted |=> rr_mask[c*NUM_REQ+:NUM_REQ] == $past(above))
+        class_granted[c] |=> rr_mask[c*NUM_REQ+:NUM_REQ] == $past(above))
     else $error("hyl_tag_arb: class %0d pointer not just past requester %0d", c, $past(grant_id));
   end
 
