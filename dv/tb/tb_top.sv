@@ -2598,6 +2598,7 @@ module tb_top #(
   `include "tb_tests_filter_paths.svh"
   `include "tb_tests_reach.svh"
   `include "tb_tests_window.svh"
+  `include "tb_tests_maint_victim.svh"
 
   // Test selection
 
@@ -2744,6 +2745,7 @@ module tb_top #(
       "t_filter_io_read_dropped": t_filter_io_read_dropped();
       "t_reach_held_way":      t_reach_held_way();
       "t_readshared_way_writeback": t_readshared_way_writeback();
+      "t_maint_victim_lock":   t_maint_victim_lock();
       default:              $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();
