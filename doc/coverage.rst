@@ -21,9 +21,11 @@ Running it
 ----------
 
 The benches are compiled at ``-O1`` in 48 output groups, except the
-testbench module's own C++ class of ``tb_top``, which is compiled at ``-O0``
-because it takes most of the build time at ``-O1`` and little of the run
-time. The C reference model is compiled as C++ here. Only the RTL and the
+testbench module's own C++ class of ``tb_top`` and the set-up files of each
+bench's root, which are compiled at ``-O0`` because they take most of the
+build time at ``-O1`` and little of the run time. In a unit bench the root's
+set-up holds every coverage point in one file, which took over half an hour
+at ``-O1`` and about a minute at ``-O0``. The C reference model is compiled as C++ here. Only the RTL and the
 cover module are measured, so the testbench, the checkers and the unit
 benches are built with line coverage off (a Verilator control file written
 into the build folder). This leaves every RTL and cover point in place and

@@ -30,12 +30,16 @@ BUILD = ("verilator --cc --exe --main --quiet --timing --assert -Wno-fatal -Wno-
          "&& MAKEFILES={makefile} make -s -C {objdir} -f V{top}.mk -j {threads}")
 # The testbench's own module is one C++ class of some 40 MB, which takes most
 # of the build at -O1 and little of the run time, so it is compiled at -O0.
-# Its files cannot use the precompiled header made at -O1, so they include
+# So are the root's set-up files, which run once and, in a unit bench, hold
+# every coverage point in one file that took over half an hour at -O1.
+# These files cannot use the precompiled header made at -O1, so they include
 # the header itself. Make reads this file through MAKEFILES.
 BENCH_MAKEFILE = """\
 V{top}_{top}__%.o: CPPFLAGS += -O0
 V{top}_{top}__%.o: VK_PCH_I_FAST = -include V{top}__pch.h
 V{top}_{top}__%.o: VK_PCH_I_SLOW = -include V{top}__pch.h
+V{top}___024root__%__Slow.o: CPPFLAGS += -O0
+V{top}___024root__%__Slow.o: VK_PCH_I_SLOW = -include V{top}__pch.h
 """
 RUN = "{objdir}/V{top} +verilator+seed+{seed} {plusargs} +verilator+coverage+file+{data}"
 # Only the RTL and the cover module are reported, so the testbench files get
