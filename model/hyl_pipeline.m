@@ -8,6 +8,9 @@ const
   OLD_IO_COMMIT_IN_ORDER : false;
   OLD_NO_AGE_ORDER : false;
 
+  -- Configuration: set 1 has a data bank of its own
+  SPLIT_DATA_BANKS : false;
+
   ENTRIES : 3;
   SETS : 2;
   WAYS : 2;
@@ -18,6 +21,7 @@ const
   REQUESTS : 3;
   OVERTAKE_BOUND : 0;
   WAIT_BOUND : 16;
+  RETIRE_BOUND : 2;
 
   -- Pipeline positions after the grant
   SRAM1 : 1;
@@ -25,7 +29,7 @@ const
   DECIDE : 3;
   WRITE : 4;
 
-  -- Data bank use is tracked this many cycles ahead
+  -- Data bank and command port use is tracked this many cycles ahead
   HORIZON : 2;
 
 type
@@ -39,6 +43,8 @@ type
   ClassId : 0..CLASSES - 1;
   Stage : SRAM1..WRITE;
   Ahead : 1..HORIZON;
+  Bank : 0..1;
+  Command : enum { C_READ, C_WRITE };
 
   Kind : enum { K_CORE, K_IO };
   EntryState : enum {
@@ -54,6 +60,7 @@ type
     E_INVALIDATE,     -- I/O write acquired, invalidations out
     E_COMMIT_WAIT,    -- IoReady sent
     E_COMMIT_READY,   -- wants a completion pass for IoCommit
+    E_IO_DONE,        -- committed, wants the retirement pick
     E_COMPACK         -- grant sent
   };
   Reason : enum { R_WAY_LOCKED, R_NO_WAY, R_MEMORY };
@@ -74,6 +81,7 @@ type
     want : Want;
     overtaken : 0..OVERTAKE_BOUND + 1;
     waited : 0..WAIT_BOUND + 1;
+    retire_waited : 0..RETIRE_BOUND + 1;
     age : Age;
   end;
 
@@ -97,7 +105,12 @@ var
   held : Pass;
   tag : array[SetId] of array[Way] of Tag;
   class_mask : array[ClassId] of array[Way] of boolean;
-  data_use : array[Ahead] of boolean;
+  data_use : array[Bank] of array[Ahead] of boolean;
+  port_use : array[Command] of array[Ahead] of boolean;
+  -- Registered I/O retirement pick, and whether it has lost a cycle
+  pick : EntryId;
+  pick_aged : boolean;
+  retired : boolean;
   memory_free : 0..MEMORY_SLOTS;
   mask_writes_left : 0..MASK_WRITES;
   requests_left : 0..REQUESTS;
@@ -209,6 +222,7 @@ end;
 function IoAcquired(e : EntryId) : boolean;
 begin
   return entry[e].state = E_COMMIT_WAIT | entry[e].state = E_COMMIT_READY |
+         entry[e].state = E_IO_DONE |
          (entry[e].state = E_IN_PASS &
           exists k : Stage do InFlight(k) & pipe[k].entry = e & pipe[k].kind = PT_COMMIT end);
 end;
@@ -311,11 +325,14 @@ begin
   end;
 end;
 
+-- The retirement hook names one entry per cycle
 procedure Retire(e : EntryId);
 var
   s : SetId;
   had_way : boolean;
 begin
+  assert !retired "two retirements in one cycle";
+  retired := true;
   s := EntrySet(e);
   had_way := !isundefined(entry[e].way) | entry[e].filter;
   for f : EntryId do
@@ -338,6 +355,25 @@ end;
 --------------------------------------------------------------------------
 -- Data bank reservation
 
+function DataBank(s : SetId) : Bank;
+begin
+  if SPLIT_DATA_BANKS then
+    return s;
+  else
+    return 0;
+  endif;
+end;
+
+-- New-request passes may read, the other passes write
+function CommandOf(t : PassType) : Command;
+begin
+  if t = PT_NEW then
+    return C_READ;
+  else
+    return C_WRITE;
+  endif;
+end;
+
 -- Cycles ahead, counted from the grant cycle, in which a pass of this type
 -- may use its data bank
 function FirstUse(t : PassType) : 4..5;
@@ -357,7 +393,7 @@ end;
 
 -- A pick is granted in the next cycle, so its window starts one cycle later
 -- than the held candidate's and k + 1 cycles later than a pass in stage k.
-function DataBankFree(t : PassType) : boolean;
+function DataBankFree(t : PassType; b : Bank) : boolean;
 var
   first : 5..6;
   busy : boolean;
@@ -365,7 +401,7 @@ begin
   first := FirstUse(t) + 1;
   busy := false;
   if Holding() then
-    if WindowsMeet(FirstUse(held.kind), first) then
+    if DataBank(EntrySet(held.entry)) = b & WindowsMeet(FirstUse(held.kind), first) then
       busy := true;
     endif;
   endif;
@@ -373,7 +409,8 @@ begin
   -- that have not launched theirs can overlap a new window
   for k : Stage do
     if InFlight(k) then
-      if (pipe[k].kind = PT_NEW & k <= DECIDE) | pipe[k].kind != PT_NEW then
+      if DataBank(EntrySet(pipe[k].entry)) = b &
+         ((pipe[k].kind = PT_NEW & k <= DECIDE) | pipe[k].kind != PT_NEW) then
         if WindowsMeet(FirstUse(pipe[k].kind) - k, first) then
           busy := true;
         endif;
@@ -383,11 +420,31 @@ begin
   return !busy;
 end;
 
-procedure LaunchData();
+-- Every read moves its two beats through one buffer port, and every write
+-- through another, so commands of one kind keep a cycle apart whatever their
+-- banks. Only the held candidate commands in the cycle before the pick's.
+function CommandSlotFree(t : PassType) : boolean;
 begin
-  assert !data_use[1] & !data_use[2] "data bank collision";
-  data_use[1] := true;
-  data_use[2] := true;
+  if Holding() then
+    return CommandOf(held.kind) != CommandOf(t);
+  else
+    return true;
+  endif;
+end;
+
+procedure LaunchData(e : EntryId; t : PassType);
+var
+  b : Bank;
+  c : Command;
+begin
+  b := DataBank(EntrySet(e));
+  c := CommandOf(t);
+  assert !data_use[b][1] & !data_use[b][2] "data bank collision";
+  assert !port_use[c][1] & !port_use[c][2] "command port collision";
+  for a : Ahead do
+    data_use[b][a] := true;
+    port_use[c][a] := true;
+  end;
 end;
 
 --------------------------------------------------------------------------
@@ -453,7 +510,7 @@ begin
       return false;
     endif;
   endif;
-  return DataBankFree(PassTypeOf(e));
+  return DataBankFree(PassTypeOf(e), DataBank(EntrySet(e))) & CommandSlotFree(PassTypeOf(e));
 end;
 
 function VictimChoice(v : Way) : boolean;
@@ -563,7 +620,7 @@ begin
     elsif snoop then
       entry[e].state := E_SNOOP;
     else
-      LaunchData();
+      LaunchData(e, PT_NEW);
       entry[e].state := E_COMPACK;
     endif;
     return;
@@ -621,17 +678,18 @@ begin
 
   case PT_FILL:
     WriteTag(e);
-    LaunchData();
+    LaunchData(e, PT_FILL);
     entry[e].state := E_COMPACK;
 
   case PT_RESULT:
-    LaunchData();
+    LaunchData(e, PT_RESULT);
     entry[e].state := E_COMPACK;
 
+  -- IoDone leaves at once, and the entry then waits for the retirement pick
   case PT_COMMIT:
     WriteTag(e);
-    LaunchData();
-    Retire(e);
+    LaunchData(e, PT_COMMIT);
+    entry[e].state := E_IO_DONE;
   endswitch;
 end;
 
@@ -657,9 +715,19 @@ begin
       class_mask[c][w] := c = 0 | w = 1;
     end;
   end;
-  for a : Ahead do
-    data_use[a] := false;
+  for b : Bank do
+    for a : Ahead do
+      data_use[b][a] := false;
+    end;
   end;
+  for c : Command do
+    for a : Ahead do
+      port_use[c][a] := false;
+    end;
+  end;
+  undefine pick;
+  pick_aged := false;
+  retired := false;
   memory_free := MEMORY_SLOTS;
   mask_writes_left := MASK_WRITES;
   requests_left := REQUESTS;
@@ -714,7 +782,7 @@ begin
   end;
 end;
 
-procedure Cycle(pick : boolean; p : EntryId; victim : Way; snoop : boolean);
+procedure Cycle(choose : boolean; p : EntryId; victim : Way; snoop : boolean);
 begin
   -- Write, then decide
   if InFlight(WRITE) then
@@ -728,11 +796,20 @@ begin
 
   -- Advance
   for a : Ahead do
-    if a < HORIZON then
-      data_use[a] := data_use[a + 1];
-    else
-      data_use[a] := false;
-    endif;
+    for b : Bank do
+      if a < HORIZON then
+        data_use[b][a] := data_use[b][a + 1];
+      else
+        data_use[b][a] := false;
+      endif;
+    end;
+    for c : Command do
+      if a < HORIZON then
+        port_use[c][a] := port_use[c][a + 1];
+      else
+        port_use[c][a] := false;
+      endif;
+    end;
   end;
   undefine pipe[WRITE];
   pipe[WRITE] := pipe[DECIDE];
@@ -751,14 +828,28 @@ begin
   if Holding() then
     Grant();
   endif;
-  if pick then
+  if choose then
     PreSelect(p);
   endif;
   CountWaits();
 end;
 
+-- The RTL drops a pick whose entry no longer wants to retire. Here an entry
+-- stops wanting only when it retires, so the invariant below shows that the
+-- drop never happens.
+function PickWants() : boolean;
+begin
+  if isundefined(pick) then
+    return false;
+  else
+    return entry[pick].state = E_IO_DONE;
+  endif;
+end;
+
 -- External events: memory data, snoop responses, IoReady, IoCommit and
--- CompAck. At most one fires per cycle, at the end of the cycle.
+-- CompAck. At most one fires per cycle, at the end of the cycle. A CompAck
+-- waits in the input register while a retirement pick that has lost a cycle
+-- retires.
 
 function EventReady(e : EntryId) : boolean;
 begin
@@ -766,8 +857,10 @@ begin
     return false;
   endif;
   switch entry[e].state
-  case E_MEMORY, E_COMPACK:
+  case E_MEMORY:
     return true;
+  case E_COMPACK:
+    return !(pick_aged & PickWants());
   case E_SNOOP, E_INVALIDATE:
     return PipeEmpty();
   case E_COMMIT_WAIT:
@@ -797,49 +890,113 @@ begin
   endswitch;
 end;
 
+--------------------------------------------------------------------------
+-- I/O retirement
+
+procedure CountRetireWaits();
+begin
+  for e : EntryId do
+    if entry[e].state = E_IO_DONE then
+      if isundefined(entry[e].retire_waited) then
+        entry[e].retire_waited := 0;
+      elsif entry[e].retire_waited <= RETIRE_BOUND then
+        entry[e].retire_waited := entry[e].retire_waited + 1;
+      endif;
+    endif;
+  end;
+end;
+
+-- One clock cycle. The retirement pick and its candidates are read from the
+-- state at the start of the cycle, like every other register. The next pick
+-- leaves out the entry picked now. The RTL takes it round-robin, and the model
+-- has at most one candidate, which the assertion shows, so the order is not a
+-- choice here.
+procedure Clock(pass : boolean; p : EntryId; event : boolean; ev : EntryId;
+                victim : Way; snoop : boolean);
+var
+  wants : boolean;
+  ack : boolean;
+  next : EntryId;
+begin
+  wants := PickWants();
+  undefine next;
+  for e : EntryId do
+    if entry[e].state = E_IO_DONE & !(wants & e = pick) then
+      assert isundefined(next) "two retirement candidates";
+      next := e;
+    endif;
+  end;
+  ack := false;
+  if event then
+    ack := entry[ev].state = E_COMPACK;
+  endif;
+
+  Cycle(pass, p, victim, snoop);
+  if event then
+    ExternalEvent(ev);
+  endif;
+
+  -- Retire on the pick unless a CompAck took the cycle
+  if wants & !ack then
+    Retire(pick);
+  endif;
+  pick_aged := wants & ack;
+  if !pick_aged then
+    if isundefined(next) then
+      undefine pick;
+    else
+      pick := next;
+    endif;
+  endif;
+
+  CountRetireWaits();
+  retired := false;
+end;
+
 -- Clock. The parameters choose the pre-select pick, the external event,
--- the victim way and whether a hit needs snoops.
+-- the victim way and whether a hit needs snoops. The cheap terms of each
+-- guard come first, to save time.
 ruleset p : EntryId; ev : EntryId; victim : Way; snoop : boolean do
   rule "cycle with a pass and an event"
-    ArbitrationChoice(p) & EventReady(ev) & VictimChoice(victim) & (InFlight(DECIDE) | !snoop)
+    (InFlight(DECIDE) | !snoop) & VictimChoice(victim) & EventReady(ev) & ArbitrationChoice(p)
   ==>
   begin
-    Cycle(true, p, victim, snoop);
-    ExternalEvent(ev);
+    Clock(true, p, true, ev, victim, snoop);
   end;
 end;
 
 ruleset p : EntryId; victim : Way; snoop : boolean do
   rule "cycle with a pass"
-    ArbitrationChoice(p) & VictimChoice(victim) & (InFlight(DECIDE) | !snoop)
+    (InFlight(DECIDE) | !snoop) & VictimChoice(victim) & ArbitrationChoice(p)
   ==>
+  var
+    nobody : EntryId;
   begin
-    Cycle(true, p, victim, snoop);
+    Clock(true, p, false, nobody, victim, snoop);
   end;
 end;
 
 ruleset ev : EntryId; victim : Way; snoop : boolean do
   rule "cycle with an event"
-    (forall e : EntryId do !Eligible(e) end) & EventReady(ev) &
-    VictimChoice(victim) & (InFlight(DECIDE) | !snoop)
+    (InFlight(DECIDE) | !snoop) & VictimChoice(victim) & EventReady(ev) &
+    (forall e : EntryId do !Eligible(e) end)
   ==>
   var
     nobody : EntryId;
   begin
-    Cycle(false, nobody, victim, snoop);
-    ExternalEvent(ev);
+    Clock(false, nobody, true, ev, victim, snoop);
   end;
 end;
 
 ruleset victim : Way; snoop : boolean do
   rule "cycle"
-    (forall e : EntryId do !Eligible(e) end) &
-    VictimChoice(victim) & (InFlight(DECIDE) | !snoop)
+    (InFlight(DECIDE) | !snoop) & VictimChoice(victim) &
+    (forall e : EntryId do !Eligible(e) end)
   ==>
   var
     nobody : EntryId;
   begin
-    Cycle(false, nobody, victim, snoop);
+    Clock(false, nobody, false, nobody, victim, snoop);
   end;
 end;
 
@@ -949,3 +1106,10 @@ invariant "retirement bound"
     Live(e) -> entry[e].overtaken <= OVERTAKE_BOUND
   end;
 
+invariant "the retirement pick names an entry that wants to retire"
+  !isundefined(pick) -> entry[pick].state = E_IO_DONE;
+
+invariant "a committed I/O write retires within the bound"
+  forall e : EntryId do
+    entry[e].state = E_IO_DONE -> entry[e].retire_waited <= RETIRE_BOUND
+  end;
