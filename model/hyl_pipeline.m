@@ -8,7 +8,7 @@ const
   OLD_IO_COMMIT_IN_ORDER : false;
   OLD_NO_AGE_ORDER : false;
 
-  -- Configuration: set 1 has a data bank of its own
+  -- Set 1 has a data bank of its own in the banks run
   SPLIT_DATA_BANKS : false;
 
   ENTRIES : 3;
