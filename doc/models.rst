@@ -144,7 +144,8 @@ IoCommit or CompAck). Requests and the class mask write are separate rules.
 Item                  Size
 ====================  ======================================================
 Tracker entries       3, with ages and per-line lists
-Sets                  2 in one tag bank and one data bank
+Sets                  2 in one tag bank. They share one data bank, except
+                      in the ``banks`` run, where each has its own.
 Ways                  2 per set
 Lines                 3 in set 0 (they compete for its two ways), 1 in set 1
 Classes               2. Class 0 may use both ways, class 1 one way. The mask
@@ -175,6 +176,15 @@ granted. The model keeps these rules:
   its write stage. Pre-select reserves these cycles before the pick, counting
   the held candidate as granted, since it does not know yet whether a request
   will hit. Each launched access asserts that the bank is free.
+- Data reads are commanded at least two cycles apart whatever their banks,
+  and so are data writes, because each moves its two beats through one
+  buffer port (the command-slot rule). New-request passes count as reads and
+  the other passes as writes. Pre-select skips a requester whose pass
+  commands the same kind as the held candidate, since only the candidate
+  commands in the cycle before the pick's, and each launched access asserts
+  that its port is free. With one data bank the bank rule already keeps such
+  commands apart, so the ``banks`` run gives set 1 a data bank of its own to
+  check this rule.
 - Priority is completions (fills, I/O commits), then snoop results, then new
   requests, among the requesters that the rules above allow. Within a class
   the pick is free, which covers every order a round-robin pointer can give.
@@ -200,10 +210,22 @@ granted. The model keeps these rules:
 - An I/O write takes a hit way or a victim from the I/O mask. The bridge sends
   the next I/O write only after the previous one's IoReady, and each write
   commits as soon as its IoReady arrives.
+- An I/O write wants to retire from the cycle after its commit pass's write
+  stage, and its IoDone is taken to leave at once. It retires through the
+  registered retirement pick. In every cycle the pick is loaded from the
+  entries that want to retire at the start of the cycle, leaving out the
+  entry it holds. The pick retires its entry in the next cycle unless a
+  CompAck retires another entry in that cycle. A pick that has lost a cycle
+  in this way retires in the next one, and any CompAck waits for that cycle
+  (the patience rule). The model has no round-robin order for the pick,
+  because at its size a pick never has two candidates, which it asserts.
 
 The invariants are one active entry per line, a way held by at most one
 entry, a line in at most one way, no two passes on one set from SRAM1 to
-write, no data bank collision, the waiting bound and the retirement bound.
+write, no data bank or command port collision, at most one retirement per
+cycle (the retirement hook names one entry), a retirement pick that names an
+entry that wants to retire, the waiting bound, the retirement bound and the
+retirement pick's bound.
 For the waiting bound each entry counts the cycles in which it wants a pass
 and is neither the candidate nor in flight, and the count must not exceed 16
 (``WAIT_BOUND``). Since the pick within a class is free, the bound holds for
@@ -213,7 +235,13 @@ take a new-request pass and a fill pass. For the retirement bound each entry
 counts the grants of a resource that it waits for which go to a younger
 entry, and the count must stay at zero (``OVERTAKE_BOUND``). An entry is
 therefore served after the older waiters only, at most 31 of them in a
-32-entry tracker.
+32-entry tracker. For the retirement pick's bound each committed I/O write
+counts the cycles in which it wants to retire and does not, and the count
+must not exceed 2 (``RETIRE_BOUND``), one cycle to load the pick and one lost
+to a CompAck. With a bound of 1 the model finds a pick that loses its first
+cycle to a CompAck. The bound fails whenever a pick can be held off for a
+second cycle, so it also fails when a retirement can wait for ever. In the
+32-entry tracker the bound checker asserts 65 cycles instead.
 Because every round restarts from reset once the tracker drains, a state in
 which only the clock can move is a deadlock, and rumur's stuttering check
 reports it.
@@ -222,36 +250,68 @@ Results
 -------
 
 The counts and times below were measured by one run of ``make model`` after
-the two-cycle arbiter was added to the pipeline model. Each run had two
-threads and the runs went one at a time, while other jobs kept the eight
-cores busy (load average about 20), so the times are well above those of an
-idle machine. The whole of ``make model`` took 377 s, compilation included.
+the retirement pick and the command-slot rule were added to the pipeline
+model. Each run had two threads and the runs went one at a time, while other
+jobs kept the eight cores busy (load average about 18), so the times are well
+above those of an idle machine. The whole of ``make model`` took 519 s,
+compilation included.
 
-==============================================  ============  ========
-Run                                             States        Time (s)
-==============================================  ============  ========
-Message model, inclusive                        116,943       8.1
-Message model, non-inclusive                    300,083       23.7
-Message model with I/O, inclusive               88,955        3.2
-Message model with I/O, non-inclusive           208,795       6.9
-Message model with maintenance, inclusive       45,935        1.5
-Message model with maintenance, non-inclusive   104,223       5.3
-Credit model, inclusive                         620,502       30.4
-Credit model, non-inclusive                     547,346       27.4
-Pipeline model, inclusive                       559,278       66.7
-Pipeline model, non-inclusive                   547,929       84.6
-==============================================  ============  ========
+===================================================  ============  ========
+Run                                                  States        Time (s)
+===================================================  ============  ========
+Message model, inclusive                             116,943       9.0
+Message model, non-inclusive                         300,083       23.2
+Message model with I/O, inclusive                    88,955        4.7
+Message model with I/O, non-inclusive                208,795       11.5
+Message model with maintenance, inclusive            45,935        2.3
+Message model with maintenance, non-inclusive        104,223       4.7
+Credit model, inclusive                              620,502       25.4
+Credit model, non-inclusive                          547,346       21.1
+Pipeline model, inclusive                            589,804       65.5
+Pipeline model, non-inclusive                        578,953       70.2
+Pipeline model with two data banks, inclusive        587,127       102.5
+===================================================  ============  ========
 
 In the non-inclusive message model a filter victim's dirty data waits in the
 writeback buffer entry until its home step, as in the RTL, which adds about a
 thousand states to each non-inclusive run. The candidate stage and the
-waiting bound took the pipeline runs from 375,820 and 342,500 states to the
-counts above.
+waiting bound took the two pipeline runs from 375,820 and 342,500 states to
+559,278 and 547,929, and the retirement pick and the command ports took
+them to the counts above. With one data bank the command-slot rule never
+refuses a pick that the bank rule allows, because the held candidate's bank
+window always meets that of a pick with the same kind of command.
 
 ``make -C model old`` replays every superseded rule and expects the models to
 fail. Each of its twelve runs failed as expected, in 311 s in all, and each
-is a counterexample below. After the two-cycle arbiter was added, only its
+is a counterexample below. After the two-cycle arbiter was added, and again
+after the retirement pick and the command-slot rule were added, only its
 three pipeline runs were repeated, and each still failed as expected.
+
+The new rules of the pipeline model were checked by planting a fault in a
+scratch copy of the model, one fault per copy, and the model failed on every
+copy.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - Fault
+     - Run
+     - Failure found
+   * - Patience rule off. A CompAck is taken while a pick that has lost a
+       cycle waits.
+     - inclusive
+     - An I/O write's pick loses two cycles in a row to the CompAcks of two
+       core requests, and the retirement pick's bound fails.
+   * - The pick retires also in a cycle in which a CompAck retires another
+       entry.
+     - inclusive
+     - An I/O write and a core request retire in one cycle, and the
+       assertion of one retirement per cycle fails.
+   * - No command-slot rule.
+     - ``banks``
+     - A fill on one set and an I/O commit on the other write the data array
+       in consecutive cycles, and the command port assertion fails.
 
 Counterexamples
 ---------------
@@ -421,20 +481,21 @@ rule, and it does not show deadlocks that need three or more lines. An L2
 that sends requests without reserving its reply buffer, but takes read data
 once its eviction has left, was also run at this size and did not deadlock.
 
-The pipeline model has one tag bank and one data bank instead of four, no
-replacement policy (any candidate may be the victim), one memory read slot
-standing for the memory slots, snoop queue and writeback buffer parks, and
-snoop-result passes standing for writeback passes in the middle priority. A
-round has three requests and one mask write and starts from reset. With four
-requests a round the inclusive run alone took over three minutes, which left
-no room for the non-inclusive run. Requests arrive, and snoop and I/O events
-fire, only in cycles with no candidate and no pass in flight, while memory
-returns and CompAck may fire in any cycle. The filter has one way per set.
+The pipeline model has one tag bank instead of four and one data bank (two in
+the ``banks`` run), no replacement policy (any candidate may be the victim),
+one memory read slot standing for the memory slots, snoop queue and writeback
+buffer parks, and snoop-result passes standing for writeback passes in the
+middle priority. A round has three requests and one mask write and starts
+from reset. With four requests a round the inclusive run alone took over
+three minutes, which left no room for the non-inclusive run. Requests arrive,
+and snoop and I/O events fire, only in cycles with no candidate and no pass
+in flight, while memory returns and CompAck may fire in any cycle. The filter
+has one way per set.
 
 Pre-select has no round-robin pointers, since the free pick within a class
 covers them. It also leaves out the writebacks' reserved share and their
-yield to a read, the scan and its patience rule, and the command-slot rule,
-because the model has no writeback passes, no scans and one data bank. The
-registered I/O and maintenance retirement pick is not modeled either. An I/O
-write retires in the write stage of its commit pass, a core request on
-CompAck, and the model has no maintenance entries.
+yield to a read, and the scan and its patience rule, because the model has no
+writeback passes and no scans. The retirement pick competes with CompAck
+only, since the model has no writeback slots and no maintenance entries, and
+IoDone leaves in the cycle of the commit pass's write stage instead of
+waiting for the response sender.

@@ -304,12 +304,13 @@ present. Every other gap is listed with its reason.
 - Models: the message model runs the I/O bridge and maintenance only with
   two cores, each in a run of its own, and checks one clean or flush
   transaction on the line rather than the walk. The credit model has two
-  lines and two cores. The pipeline model is cut to one bank, no replacement
-  policy and a one-way filter, and its two-cycle arbitration leaves out the
-  registered retirement pick, the writebacks' share and yield, the scan's
-  patience rule and the command-slot rule (doc/models.rst). The credit model's counterexample is
-  replayed at the ports by t_crossed_evictions, which an L2 model under
-  the old rule deadlocks.
+  lines and two cores. The pipeline model is cut to one tag bank, at most
+  two data banks, no replacement policy and a one-way filter. Its two-cycle
+  arbitration leaves out the writebacks' share and yield and the scan's
+  patience rule, and its retirement pick competes with CompAck only
+  ("Protocol and pipeline models", "What the models leave out"). The credit
+  model's counterexample is replayed at the ports by t_crossed_evictions,
+  which an L2 model under the old rule deadlocks.
 - A walk by address issues a maintenance transaction for every line of the
   range that maps to the slice, cached or not, each taking a tracker entry,
   rather than a scan pass that skips lines no cache holds.
