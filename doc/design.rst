@@ -1449,6 +1449,12 @@ RTL must keep them:
   mask writes and grants are matched against the held candidate and the
   passes from SRAM1 to write.
 - A requester that wants a pass is picked within 16 cycles.
+- A requester whose command is of the same kind (data read or data write)
+  as the held candidate's is skipped, so no two launches use one command
+  port of the data array in the same cycle.
+- A committed I/O write retires through the registered pick, which names
+  an entry that wants to retire and loses a cycle to a CompAck at most once
+  before it goes ahead of it. No cycle has two retirements.
 - Ways of a set, the set's filter way and memory read slots are granted in
   age order. A request parks behind an older parked or woken waiter whose
   allowed ways overlap its candidates, and a grant to a waiter wakes the
