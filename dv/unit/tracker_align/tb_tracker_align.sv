@@ -8,6 +8,7 @@ module tb_tracker_align;
   parameter int TC_LIMIT = 32;
   parameter int REUSE_ROUNDS = 6;
   parameter int STREAM_ROUNDS = 4;
+  parameter int COMPLETION_ROUNDS = 24;
   parameter int WATCHDOG = 600000;
   parameter int INCLUSIVE = 1;
   localparam int LAST_OFFSET = 10;
@@ -260,6 +261,7 @@ module tb_tracker_align;
     case (txns[index].op)
       OP_READ_SHARED: return "ReadShared";
       OP_READ_UNIQUE: return "ReadUnique";
+      OP_UPGRADE: return "Upgrade";
       OP_IO_WRITE_PART: return "IoWritePartial";
       OP_IO_WRITE_FULL: return "IoWriteFull";
       default: return "request";
@@ -283,6 +285,22 @@ module tb_tracker_align;
 
   // First data beats, by txid
   logic [`HYL_BEAT_W-1:0] beat0[64];
+
+  // Evictions, one open per core from its send to its WbAck
+  bit evict_open[8];
+  bit evict_dirty[8];
+  logic [`HYL_LINE_W-1:0] evict_line[8];
+  logic [`HYL_MEM_DATA_W-1:0] evict_data[8];
+  int evict_alloc[8];
+  int evict_commit[8];
+
+  // Completion counts
+  int upgrade_commits = 0;
+  int upgrade_comps = 0;
+  int upgrade_data = 0;
+  int evict_commits = 0;
+  int wb_acks = 0;
+  int buffer_snoops = 0;
 
   // Fresh lines of slice 0 in a chosen set, never requested before
   int tag_cursor[1 << SET_W];
@@ -445,7 +463,7 @@ module tb_tracker_align;
           fail($sformatf("CompAck for entry %0d, which has no granted read", entry));
         else txns[index].acked = cycle;
       end
-      if (s_ursp_valid && s_ursp_ready) begin
+      if (s_ursp_valid && s_ursp_ready && (s_ursp_flit[`HYL_URSP_OP] == URSP_IO_COMMIT)) begin
         automatic int entry = s_ursp_flit[`HYL_URSP_ENTRY];
         automatic int index = by_entry[entry];
         if ((index < 0) || (txns[index].kind != IO_WRITE))
@@ -453,11 +471,36 @@ module tb_tracker_align;
         else txns[index].acked = cycle;
       end
 
+      // Commits of evictions, in their cores' writeback slots
+      if (dut.commit_valid && (dut.commit_entry >= `HYL_ENTRIES)) begin
+        automatic int core = dut.commit_entry - `HYL_ENTRIES;
+        automatic logic [`HYL_TXN_W-1:0] txn = evict_dirty[core] ? `HYL_TXN_WRITE_BACK :
+            `HYL_TXN_EVICT_CLEAN;
+        if (!evict_open[core] || (evict_alloc[core] < 0)) begin
+          fail($sformatf("commit of writeback slot %0d, which holds no eviction", dut.commit_entry));
+        end else begin
+          if ((dut.commit_line != evict_line[core]) || (dut.commit_txn != txn) ||
+              (dut.commit_agent != 4'(core)))
+            fail($sformatf(
+                 "core %0d's eviction of line %h commits as transaction %0d of line %h, agent %0d",
+                 core,
+                 evict_line[core],
+                 dut.commit_txn,
+                 dut.commit_line,
+                 dut.commit_agent
+                 ));
+          if (evict_commit[core] >= 0)
+            fail($sformatf("core %0d's eviction of line %h commits twice", core, evict_line[core]));
+          evict_commit[core] = cycle;
+          evict_commits++;
+        end
+      end
+
       // Commits, in arrival order on each line
-      if (dut.commit_valid) begin
+      if (dut.commit_valid && (dut.commit_entry < `HYL_ENTRIES)) begin
         automatic int entry = dut.commit_entry;
         automatic logic [`HYL_LINE_W-1:0] line = dut.commit_line;
-        automatic int index = (entry < `HYL_ENTRIES) ? by_entry[entry] : -1;
+        automatic int index = by_entry[entry];
         if (index < 0) begin
           fail($sformatf("commit of entry %0d, which holds no transaction", entry));
         end else begin
@@ -484,6 +527,11 @@ module tb_tracker_align;
                  txns[index].first_beat
                  ));
           txns[index].committed = cycle;
+          if ((txns[index].kind == READ) && (txns[index].op == OP_UPGRADE)) begin
+            if (dut.commit_txn != `HYL_TXN_UPGRADE)
+              fail($sformatf("%s commits as transaction %0d", describe(index), dut.commit_txn));
+            upgrade_commits++;
+          end
           if (txns[index].kind == IO_WRITE) begin
             if (dut.commit_grant != GRANT_M)
               fail($sformatf("%s commits with grant %0d", describe(index), dut.commit_grant));
@@ -517,6 +565,10 @@ module tb_tracker_align;
         end else if (m_ddat_flit[`HYL_DDAT_ERR]) begin
           fail($sformatf("read data for %s carries err", describe(index)));
         end else if (!m_ddat_flit[`HYL_DDAT_BEAT]) begin
+          if ((txns[index].kind == READ) && (txns[index].granted >= 0))
+            fail($sformatf("%s: read data after its grant of cycle %0d", describe(index),
+                           txns[index].granted));
+          if ((txns[index].kind == READ) && (txns[index].op == OP_UPGRADE)) upgrade_data++;
           beat0[txid] = m_ddat_flit[`HYL_DDAT_DATA];
           txns[index].first_beat = cycle;
         end else begin
@@ -560,7 +612,38 @@ module tb_tracker_align;
         automatic logic [1:0] opcode = m_drsp_flit[`HYL_DRSP_OP];
         automatic int txid = m_drsp_flit[`HYL_DRSP_TXID];
         automatic int index = by_txid[txid];
-        if ((index < 0) || (txns[index].kind != IO_WRITE)) begin
+        automatic int agent = m_drsp_flit[`HYL_DRSP_W+:`HYL_AGENT_W];
+        if (opcode == DRSP_WB_ACK) begin
+          if ((agent >= 8) || !evict_open[agent]) begin
+            fail($sformatf("WbAck to agent %0d, which has no open eviction", agent));
+          end else if (evict_commit[agent] < 0) begin
+            fail($sformatf("WbAck to core %0d leaves before the commit of its eviction of line %h",
+                           agent, evict_line[agent]));
+          end else begin
+            evict_open[agent] = 0;
+            wb_acks++;
+          end
+        end else if (opcode == DRSP_COMP) begin
+          if ((index < 0) || (txns[index].kind != READ) || (txns[index].op != OP_UPGRADE)) begin
+            fail($sformatf("Comp with txid %0d, which is no open Upgrade", txid));
+          end else if (txns[index].committed < 0) begin
+            fail($sformatf("%s: Comp leaves before its commit", describe(index)));
+          end else if ((txns[index].granted >= 0) || (txns[index].first_beat >= 0)) begin
+            fail($sformatf("%s: Comp after its grant", describe(index)));
+          end else if ((agent != txns[index].agent) ||
+                       (m_drsp_flit[`HYL_DRSP_ENTRY] != 5'(txns[index].entry))) begin
+            fail($sformatf("%s: Comp to agent %0d names entry %0d", describe(index), agent,
+                           m_drsp_flit[`HYL_DRSP_ENTRY]));
+          end else if ((state_of(agent, txns[index].line) != S) &&
+                       (state_of(agent, txns[index].line) != F)) begin
+            fail($sformatf("%s: Comp, but the core's copy is gone", describe(index)));
+          end else begin
+            store(agent, txns[index].line);
+            txns[index].granted = cycle;
+            upgrade_comps++;
+            answer(index);
+          end
+        end else if ((index < 0) || (txns[index].kind != IO_WRITE)) begin
           fail($sformatf("response %0d with txid %0d, which is no open I/O write", opcode, txid));
         end else if (m_drsp_flit[`HYL_DRSP_ERR]) begin
           fail($sformatf("%s: response %0d with err", describe(index), opcode));
@@ -594,7 +677,13 @@ module tb_tracker_align;
         automatic logic [`HYL_MEM_DATA_W-1:0] value = '0;
         automatic int at = cycle + 1 + $urandom_range(0, 3);
         if (data[core].exists(line)) value = data[core][line];
-        if ((opcode == SNP_SHARED) && (current != I)) begin
+        if (evict_open[core] && (evict_line[core] == line)) begin
+          // The core's writeback buffer answers, as the L2 rules say
+          with_data = evict_dirty[core];
+          dirty = evict_dirty[core];
+          value = evict_data[core];
+          buffer_snoops++;
+        end else if ((opcode == SNP_SHARED) && (current != I)) begin
           final_state = FINAL_S;
           state[core][line] = S;
         end else if ((opcode == SNP_UNIQUE) || (opcode == SNP_INV)) begin
@@ -615,9 +704,20 @@ module tb_tracker_align;
 
       // Retirements: an entry is freed once, and only after its CompAck, its
       // IoDone or its commit
-      if (dut.retire_valid) begin
+      if (dut.retire_valid && (dut.retire_entry >= `HYL_ENTRIES)) begin
+        automatic int core = dut.retire_entry - `HYL_ENTRIES;
+        if (evict_alloc[core] < 0)
+          fail($sformatf("writeback slot %0d retires, but it holds no eviction", dut.retire_entry));
+        else if (evict_commit[core] < 0)
+          fail($sformatf("writeback slot %0d retires before its commit", dut.retire_entry));
+        else if (cycle - evict_commit[core] > 2)
+          fail($sformatf("writeback slot %0d retires %0d cycles after its commit",
+                         dut.retire_entry, cycle - evict_commit[core]));
+        evict_alloc[core] = -1;
+      end
+      if (dut.retire_valid && (dut.retire_entry < `HYL_ENTRIES)) begin
         automatic int entry = dut.retire_entry;
-        automatic int index = (entry < `HYL_ENTRIES) ? by_entry[entry] : -1;
+        automatic int index = by_entry[entry];
         if (index < 0) begin
           fail($sformatf("entry %0d retires, but it holds no transaction", entry));
         end else begin
@@ -678,7 +778,10 @@ module tb_tracker_align;
         automatic int entry = dut.alloc_entry;
         automatic int index;
         if (entry >= `HYL_ENTRIES) begin
-          fail($sformatf("allocation of writeback slot %0d, but no eviction was sent", entry));
+          automatic int core = entry - `HYL_ENTRIES;
+          if (!evict_open[core] || (evict_alloc[core] >= 0) || (evict_commit[core] >= 0))
+            fail($sformatf("allocation of writeback slot %0d, but no eviction was sent", entry));
+          else evict_alloc[core] = cycle;
         end else begin
           if (by_entry[entry] >= 0)
             fail($sformatf("entry %0d allocated while it holds %s", entry, describe(by_entry[entry])
@@ -1323,16 +1426,157 @@ module tb_tracker_align;
     end
   endtask
 
+  // Upgrades and evictions on lines that two cores share. A third core's
+  // ReadUnique races some Upgrades, which then get data instead of Comp, and
+  // a ReadShared races some evictions, so that its snoop meets the writeback
+  // buffer.
+  int completion_rounds = 0;
+
+  task automatic evict(int core, logic [`HYL_LINE_W-1:0] line);
+    automatic state_t current = state_of(core, line);
+    automatic logic [1:0] op = (current == M) ? URSP_WRITE_BACK : URSP_EVICT_CLEAN;
+    if (current == I) return;
+    evict_open[core] = 1;
+    evict_line[core] = line;
+    evict_dirty[core] = current == M;
+    evict_data[core] = data[core][line];
+    evict_alloc[core] = -1;
+    evict_commit[core] = -1;
+    state[core][line] = I;
+    send(CH_URSP, FLIT_W'({4'(core), 5'd0, MY_SLICE, line, op}), cycle + 1, cycle);
+    if (current == M) begin
+      for (int beat = 0; beat < 2; beat++) begin
+        send(CH_UDAT, FLIT_W'({
+             4'(core), evict_data[core][256*beat+:256], 1'(beat), 5'd0, MY_SLICE, UDAT_WRITE_BACK
+             }), cycle + 1, cycle);
+      end
+    end
+  endtask
+
+  task automatic wait_acked(int core, string what);
+    int waited = 0;
+    while (evict_open[core]) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 4 * STEP) begin
+        fail($sformatf("%s: no WbAck to core %0d for line %h within %0d cycles", what, core,
+                       evict_line[core], 4 * STEP));
+        return;
+      end
+    end
+  endtask
+
+  task automatic wait_one(int index, string what);
+    int waited = 0;
+    while (txns[index].retired < 0) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 8 * STEP)
+        $fatal(1, "seed %0d cycle %0d: %s: %s still open after %0d cycles", seed, cycle, what,
+               describe(index), 8 * STEP);
+    end
+  endtask
+
+  task automatic read_line(int core, logic [2:0] op, logic [`HYL_LINE_W-1:0] line, string what);
+    int index;
+    issue(READ, core, op, 2'd3, line, 0, 0, cycle + 1, index);
+    wait_one(index, what);
+  endtask
+
+  task automatic completion_lane(int lane, int number);
+    string what = $sformatf("completion round %0d, lane %0d", number, lane);
+    int swap = $urandom_range(0, 1);
+    int first = 4 * lane + swap;
+    int second = 4 * lane + 1 - swap;
+    int other = 4 * lane + 2;
+    int reader = 4 * lane + 3;
+    int upgrader;
+    int sharer;
+    int variant = $urandom_range(0, 2);
+    int index;
+    int racer;
+    logic [`HYL_LINE_W-1:0] line = fresh_line(5 + $urandom_range(0, 10));
+
+    // Two sharers, then an Upgrade by one of them
+    read_line(first, OP_READ_SHARED, line, what);
+    read_line(second, OP_READ_SHARED, line, what);
+    upgrader = ($urandom_range(0, 1) != 0) ? first : second;
+    sharer = first + second - upgrader;
+    if ((state_of(upgrader, line) == S) || (state_of(upgrader, line) == F)) begin
+      if (variant == 1) begin
+        automatic int lead = $urandom_range(0, 3);
+        issue(READ, other, OP_READ_UNIQUE, 2'd3, line, 0, 0, cycle + 2 + lead, racer);
+        issue(READ, upgrader, OP_UPGRADE, 2'd3, line, 0, 0, cycle + 4, index);
+      end else begin
+        issue(READ, upgrader, OP_UPGRADE, 2'd3, line, 0, 0, cycle + 1, index);
+      end
+      if (variant == 2) begin
+        repeat ($urandom_range(0, 3)) @(posedge clk);
+        evict(sharer, line);
+      end
+      wait_one(index, what);
+      if (variant == 1) wait_one(racer, what);
+    end
+    wait_acked(sharer, what);
+
+    // Every copy leaves by WriteBack or EvictClean, some beside a new reader
+    for (int k = 0; k < 3; k++) begin
+      automatic int core = (k == 0) ? first : ((k == 1) ? second : other);
+      if (state_of(core, line) == I) continue;
+      if (variant == 0) begin
+        evict(core, line);
+        issue(READ, reader, OP_READ_SHARED, 2'd3, line, 0, 0, cycle + 1 + $urandom_range(0, 2),
+              racer);
+        wait_one(racer, what);
+      end else begin
+        evict(core, line);
+      end
+      wait_acked(core, what);
+    end
+  endtask
+
+  task automatic case_completions();
+    bound_steps = 40;
+    for (int number = 0; number < COMPLETION_ROUNDS; number++) begin
+      automatic int lanes_done = 0;
+      for (int lane = 0; lane < 2; lane++) begin
+        fork
+          automatic int which = lane;
+          begin
+            completion_lane(which, number);
+            lanes_done++;
+          end
+        join_none
+      end
+      wait (lanes_done == 2);
+      completion_rounds++;
+    end
+    for (int core = 0; core < 8; core++) wait_acked(core, "completion rounds");
+    $display("Upgrades: %0d committed, %0d answered by Comp and %0d by data", upgrade_commits,
+             upgrade_comps, upgrade_data);
+    $display("evictions: %0d committed, %0d WbAcks, %0d snoops answered from a writeback buffer",
+             evict_commits, wb_acks, buffer_snoops);
+    if (upgrade_commits != upgrade_comps + upgrade_data)
+      fail("an Upgrade commit was not followed by exactly one Comp or data");
+    if (evict_commits != wb_acks) fail("an eviction commit was not followed by exactly one WbAck");
+    if (upgrade_comps == 0) fail("no Upgrade was answered by Comp");
+    if (upgrade_data == 0) fail("no Upgrade was answered by data");
+    if (wb_acks == 0) fail("no eviction was acknowledged");
+    if (buffer_snoops == 0) fail("no snoop met a writeback buffer");
+  endtask
+
   initial begin
     int groups;
     int started;
     int warm;
     // +groups=N runs only the groups of bit mask N, for triage
-    groups = 15;
+    groups = 31;
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("groups=%d", groups));
     foreach (by_txid[k]) by_txid[k] = -1;
     foreach (by_entry[k]) by_entry[k] = -1;
+    foreach (evict_alloc[k]) evict_alloc[k] = -1;
+    foreach (evict_commit[k]) evict_commit[k] = -1;
     foreach (retire_edge[k]) retire_edge[k] = -10;
     foreach (tag_cursor[set]) tag_cursor[set] = 32'h100 * (set + 1);
 
@@ -1374,6 +1618,12 @@ module tb_tracker_align;
       started = cycle;
       case_stream();
       $display("CompAck streams: %0d rounds in %0d cycles", stream_rounds, cycle - started);
+    end
+    if (groups & 16) begin
+      started = cycle;
+      case_completions();
+      $display("Upgrades and evictions: %0d rounds in %0d cycles", completion_rounds,
+               cycle - started);
     end
 
     final_flush();

@@ -330,9 +330,6 @@ present. Every other gap is listed with its reason.
   bound is 65). A stretch is limited to about 34 CompAcks by the 32 entries
   that the bench can hold ungranted, so no test keeps CompAcks coming for
   as long as the bound.
-- A Comp or WbAck waits for its entry's commit by the RTL's own rule, and
-  only read data is checked against the commit by a test
-  (tb_tracker_align).
 - In the non-inclusive build a miss whose filter victim's line sits in an
   LLC way that another entry holds parks on its set until a way holder of
   the set retires, even when that holder's fill has already moved the
