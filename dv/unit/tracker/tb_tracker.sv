@@ -292,8 +292,11 @@ module tb_tracker;
   end
 
   // One core: loads, stores, upgrades, and silent and noisy evictions
+  // The cancel meeting below is rare and its cycle depends on the
+  // simulator's random streams, so the cores go on past OPS until it has
+  // been seen, for at most six times as long
   task automatic core_thread(int core);
-    repeat (OPS) begin
+    for (int op = 0; (op < OPS) || ((wb_meetings == 0) && (op < 6 * OPS)); op++) begin
       automatic logic [`HYL_LINE_W-1:0] line = lines[$urandom_range(0, NLINES-1)];
       automatic int pick = $urandom_range(0, 99);
       automatic state_t current;
