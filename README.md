@@ -349,9 +349,14 @@ present. Every other gap is listed with its reason.
   t_stream_dirty, the fabric's and the slice's checkers cost about 7 s
   each, the FIFO and ingress checkers 5 s, the arbiters' 4 s and the rest
   2 s. Where the rest of the time goes was not found.
-- For arbiters whose pointer moves a cycle after the grant, such as the
-  read-data match's, the round-robin checker's wait bound never counts and
-  so checks nothing.
+- The read-data match's arbiters move their pointers a cycle after the
+  grant. Their wait is checked in simulation only, where a requester that
+  stays up must not be passed over twice by the same requester
+  (`a_deferred_passed_once`), because the arbiter's proof covers the
+  immediate pointer alone. A top-diagonal grant is its arbiter's only
+  request and so ends every wait. In tb_fabric the longest wait was four
+  taken grants at a grant arbiter (bound 7) and six at an accept arbiter
+  (bound 8).
 - The tracker's unit test prints its pass line even when a bound checker's
   assertion fired. The test still fails through the simulator's exit
   status, which is what `make test` reads.
