@@ -1284,6 +1284,126 @@
     order_mask(0, 16'hFFFF);
   endtask
 
+  // The same waiter W1 of set S, woken by a mask write into way 0 while the
+  // snoop queue is full, but the younger Y is of class 1, whose only way is
+  // A's way 1. Y finds no way and parks on S while W1 waits for its place.
+  // W1 first parked on S before Y, so once its snoop has a place it must
+  // take way 0 and read memory while A still holds way 1, instead of
+  // waiting on S behind Y.
+  task automatic order_snoop_class_round();
+    longint held[5];
+    longint grants[CORES];
+    longint lines[$];
+    longint seen[$];
+    string  labels[$];
+    string  what;
+    longint a;
+    longint w1;
+    longint y;
+    longint start;
+    longint released_at;
+    longint freed_at;
+    int     senders[5];
+    int     slice;
+    int     set;
+    int     other;
+    int     snooped;
+    int     first;
+    int     first_read;
+
+    slice   = $urandom_range(7);
+    set     = $urandom_range((1 << `HYL_SET_W) - 1);
+    senders = '{1, 2, 5, 6, 1};
+    what    = $sformatf("slice %0d set %0d, W1 woken by a mask write, Y of class 1 on way 1",
+                        slice, set);
+    $display("%s", what);
+
+    // Victims of S held by core 7, snooped lines held by core 0
+    order_mask(0, 16'h0001);
+    for (int c = 0; c < CORES; c++) l2_cfg[c].cos = 0;
+    for (int k = 0; k < (INCLUSIVE ? 1 : `HYL_FILTER_WAYS); k++)
+      push(7, make_op(OP_LOAD, fresh_line(slice, set)));
+    for (int j = 0; j < 5; j++) begin
+      other   = (set + 1 + $urandom_range((1 << `HYL_SET_W) - 2)) % (1 << `HYL_SET_W);
+      held[j] = fresh_line(slice, other);
+      push(0, make_op(OP_LOAD, held[j]));
+    end
+    a  = fresh_line(slice, set);
+    w1 = fresh_line(slice, set);
+    y  = fresh_line(slice, set);
+    wait_idle(10000);
+
+    // A holds way 1, the only way of classes 0 and 1 for now
+    order_mask(0, 16'h0002);
+    order_mask(1, 16'h0002);
+    order_grants(grants);
+    l2_cfg[3].hold_compacks = 1'b1;
+    push(3, make_op(OP_LOAD, a, AFTER_DROP));
+    wait_grants(3, grants[3] + 1, "A", 2000);
+    first      = commit_log.size();
+    first_read = order_reads.size();
+
+    order_parks_baseline();
+    push(4, make_op(OP_LOAD, w1, AFTER_DROP));
+    order_park_step("W1 on its set", 1);
+
+    // Snoop queue full
+    l2_cfg[0].hold_snoops = 1'b1;
+    for (int j = 0; j < 5; j++) push(senders[j], make_op(OP_LOAD, held[j], AFTER_DROP));
+    start   = cycle;
+    snooped = 0;
+    while (snooped == 0 && cycle - start < 1000) begin
+      @(posedge clk);
+      foreach (held[j]) if (order_snoop_at.exists(held[j])) snooped++;
+    end
+    wait_cycles(60);
+    snooped = 0;
+    foreach (held[j]) if (order_snoop_at.exists(held[j])) snooped++;
+    if (snooped != 1)
+      tb_error($sformatf("%s: %0d snoops reached core 0, which takes one", what, snooped));
+    order_parks_baseline();
+
+    // W1 woken into way 0, whose victim needs a snoop, and Y finds no way
+    order_mask(0, 16'h0001);
+    order_park_step("W1 on a snoop queue place", 1);
+    l2_cfg[6].cos = 1;
+    push(6, make_op(OP_LOAD, y, AFTER_DROP));
+    order_park_step("Y on its set", 1);
+    wait_cycles(100);
+    if (order_position(order_reads, w1, first_read) >= 0)
+      $display("%s: W1 read memory at cycle %0d, before its snoop had a place", what,
+               order_read_at(w1, first_read));
+
+    // Snoop places come free while A still holds way 1
+    released_at = cycle;
+    l2_cfg[0].hold_snoops = 1'b0;
+    order_wait_read(w1, first_read, 400);
+    if (order_position(order_reads, w1, first_read) < 0)
+      tb_error($sformatf("%s: W1 had no memory read within 400 cycles of cycle %0d, %s", what,
+                         released_at, "when snoop places came free and only Y waited on S"));
+    if (order_position(order_reads, y, first_read) >= 0)
+      tb_error($sformatf("%s: Y read memory at cycle %0d, while A still held way 1", what,
+                         order_read_at(y, first_read)));
+
+    freed_at = cycle;
+    l2_cfg[3].hold_compacks = 1'b0;
+    wait_idle(20000);
+    l2_cfg[6].cos = 0;
+
+    $display("%s: core 0 answers from %0d, A released at %0d", what, released_at, freed_at);
+    $display("%s: arrivals W1 %0d Y %0d, memory reads W1 %0d Y %0d, commits W1 %0d Y %0d", what,
+             order_taken_at(w1, first), order_taken_at(y, first), order_read_at(w1, first_read),
+             order_read_at(y, first_read), order_commit_at(w1, first), order_commit_at(y, first));
+    labels = '{"W1", "Y"};
+    lines  = '{w1, y};
+    order_among(order_reads, first_read, lines, seen);
+    order_expect({what, ": memory reads"}, lines, seen, lines, labels);
+    order_committed(lines, first, seen);
+    order_expect({what, ": commits"}, lines, seen, lines, labels);
+    order_mask(0, 16'hFFFF);
+    order_mask(1, 16'hFFFF);
+  endtask
+
   task automatic t_order_snpq_set_leave();
     set_memory(ORDER_MEMORY_LATENCY, ORDER_MEMORY_LATENCY, ORDER_MEMORY_LATENCY, 100, 0, 0);
     l2_cfg[0].snp_depth = 1;
@@ -1294,6 +1414,7 @@
     order_snoop_set_round(1'b0, 1'b1);
     order_snoop_set_round(1'b1, 1'b0);
     order_snoop_set_round(1'b1, 1'b1);
+    order_snoop_class_round();
     queue_watch_on = 1'b0;
     print_stats();
   endtask
