@@ -1425,8 +1425,12 @@
   // entry and Y parks on S behind it. Before an entry comes free, way 0 is
   // taken from W1 either by a mask write that leaves class 0 only way 1,
   // which A holds, or by H's hit on D, which locks way 0. W1 must then take
-  // the way that comes free next ahead of Y.
-  task automatic order_rejoin_round(bit hit);
+  // the way that comes free next ahead of Y. With class_y set, Y is of
+  // class 1, whose only way is A's way 1, and is sent once way 0 is taken.
+  // Y then parks on S and is already waiting there when W1 comes back with
+  // its entry. Sent earlier, Y would hold back H's hit in the non-inclusive
+  // build, where a hit without a filter entry waits for the set's waiters.
+  task automatic order_rejoin_round(bit hit, bit class_y = 1'b0);
     longint blocked[$];
     longint grants[CORES];
     longint lines[$];
@@ -1452,8 +1456,8 @@
     slice  = $urandom_range(7);
     set    = $urandom_range((1 << `HYL_SET_W) - 1);
     holder = hit ? 2 : 3;
-    what   = $sformatf("slice %0d set %0d, way 0 taken from W1 by %s", slice, set,
-                       hit ? "a hit" : "a mask write");
+    what   = $sformatf("slice %0d set %0d, way 0 taken from W1 by %s%s", slice, set,
+                       hit ? "a hit" : "a mask write", class_y ? ", Y of class 1 on way 1" : "");
     $display("%s", what);
 
     order_mask(0, 16'h0001);
@@ -1471,6 +1475,7 @@
 
     // A holds way 1, the only way of class 0 for now
     order_mask(0, 16'h0002);
+    if (class_y) order_mask(1, 16'h0002);
     order_grants(grants);
     l2_cfg[3].hold_compacks = 1'b1;
     push(3, make_op(OP_LOAD, a, AFTER_DROP));
@@ -1487,8 +1492,10 @@
     woken_at = cycle;
     order_mask(0, 16'h0001);
     order_park_step("W1 on an entry", 1);
-    push(6, make_op(OP_LOAD, y, AFTER_DROP));
-    order_park_step("Y on its set", 1);
+    if (!class_y) begin
+      push(6, make_op(OP_LOAD, y, AFTER_DROP));
+      order_park_step("Y on its set", 1);
+    end
 
     // Way 0 taken from W1
     if (hit) begin
@@ -1502,6 +1509,12 @@
     end else begin
       order_mask(0, 16'h0002);
       wait_cycles(100);
+    end
+    if (class_y) begin
+      order_parks_baseline();
+      l2_cfg[6].cos = 1;
+      push(6, make_op(OP_LOAD, y, AFTER_DROP));
+      order_park_step("Y on its set", 1);
     end
 
     // Entries come free while the way W1 may take is still held
@@ -1518,6 +1531,9 @@
     freed_at = cycle;
     l2_cfg[holder].hold_compacks = 1'b0;
     wait_cycles(200);
+    if (class_y && hit && order_position(order_reads, w1, first_read) < 0)
+      tb_error($sformatf("%s: W1 had no memory read within 200 cycles of H's release at %0d, %s",
+                         what, freed_at, "while only the younger Y waited on S"));
     l2_cfg[3].hold_compacks = 1'b0;
     wait_idle(20000);
     for (int c = 0; c < CORES; c++) l2_cfg[c].cos = 0;
@@ -1535,6 +1551,7 @@
     order_committed(lines, first, seen);
     order_expect({what, ": commits"}, lines, seen, lines, labels);
     order_mask(0, 16'hFFFF);
+    if (class_y) order_mask(1, 16'hFFFF);
   endtask
 
   task automatic t_order_set_rejoin();
@@ -1544,6 +1561,8 @@
     queue_watch_begin();
     order_rejoin_round(1'b0);
     order_rejoin_round(1'b1);
+    order_rejoin_round(1'b0, 1'b1);
+    order_rejoin_round(1'b1, 1'b1);
     queue_watch_on = 1'b0;
     print_stats();
   endtask
