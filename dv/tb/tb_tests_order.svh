@@ -1156,45 +1156,40 @@
     print_stats();
   endtask
 
-  // A waiter of a set that leaves for a snoop queue place. Core 7 holds the
-  // victims of set S (the LLC line in way 0, or every filter entry of the
-  // set), A holds way 1 behind its CompAck and W1 parks on S. Core 0 takes
-  // one snoop and sits on it, so four more jobs fill the snoop queue. W1 is
-  // then woken by a mask write into way 0 or by A's retirement into way 1,
-  // and its victim's SnpInv finds no place. Y parks on S behind it. While
-  // W1 waits for its place, A retires if it has not yet, and the mask is
-  // written again, with open_way adding the empty way 2 for both of them.
-  task automatic order_snoop_set_round(bit retire_wake, bit open_way);
-    longint held[5];
-    longint grants[CORES];
+  // Memory reads, and with commits set also commits, in the order W1, Y
+  task automatic order_expect_w1_y(string what, longint w1, longint y, int first, int first_read,
+                                   bit commits);
     longint lines[$];
     longint seen[$];
     string  labels[$];
-    string  what;
-    longint a;
-    longint w1;
-    longint y;
+
+    $display("%s: arrivals W1 %0d Y %0d, memory reads W1 %0d Y %0d, commits W1 %0d Y %0d", what,
+             order_taken_at(w1, first), order_taken_at(y, first), order_read_at(w1, first_read),
+             order_read_at(y, first_read), order_commit_at(w1, first), order_commit_at(y, first));
+    labels = '{"W1", "Y"};
+    lines  = '{w1, y};
+    order_among(order_reads, first_read, lines, seen);
+    order_expect({what, ": memory reads"}, lines, seen, lines, labels);
+    if (commits) begin
+      order_committed(lines, first, seen);
+      order_expect({what, ": commits"}, lines, seen, lines, labels);
+    end
+  endtask
+
+  // Core 7 holds the victims of set S and A holds way 1 behind its CompAck,
+  // the only way of class 0 and, with class_one set, of class 1. W1 parks on
+  // S, and core 0 sits on one snoop while four more jobs fill the snoop queue.
+  task automatic order_snoop_fill(int slice, int set, string what, bit class_one,
+                                  output longint a, output longint w1, output longint y,
+                                  output int first, output int first_read);
+    longint held[5];
+    longint grants[CORES];
     longint start;
-    longint woken_at;
-    longint opened_at;
-    longint released_at;
-    bit [15:0] way_mask;
     int     senders[5];
-    int     slice;
-    int     set;
     int     other;
     int     snooped;
-    int     first;
-    int     first_read;
 
-    slice    = $urandom_range(7);
-    set      = $urandom_range((1 << `HYL_SET_W) - 1);
-    senders  = '{1, 2, 5, 6, 1};
-    way_mask = retire_wake ? 16'h0002 : 16'h0001;
-    what     = $sformatf("slice %0d set %0d, W1 woken by %s%s", slice, set,
-                         retire_wake ? "A's retirement" : "a mask write",
-                         open_way ? ", way 2 opened while it waits" : "");
-    $display("%s", what);
+    senders = '{1, 2, 5, 6, 1};
 
     // Victims of S held by core 7, snooped lines held by core 0
     order_mask(0, 16'h0001);
@@ -1211,8 +1206,9 @@
     y  = fresh_line(slice, set);
     wait_idle(10000);
 
-    // A holds way 1, the only way of class 0 for now
+    // A holds way 1, the only way of class 0, and of class 1 with class_one
     order_mask(0, 16'h0002);
+    if (class_one) order_mask(1, 16'h0002);
     order_grants(grants);
     l2_cfg[3].hold_compacks = 1'b1;
     push(3, make_op(OP_LOAD, a, AFTER_DROP));
@@ -1239,6 +1235,39 @@
     if (snooped != 1)
       tb_error($sformatf("%s: %0d snoops reached core 0, which takes one", what, snooped));
     order_parks_baseline();
+  endtask
+
+  // A waiter of a set that leaves for a snoop queue place. Core 7 holds the
+  // victims of set S (the LLC line in way 0, or every filter entry of the
+  // set), A holds way 1 behind its CompAck and W1 parks on S. Core 0 takes
+  // one snoop and sits on it, so four more jobs fill the snoop queue. W1 is
+  // then woken by a mask write into way 0 or by A's retirement into way 1,
+  // and its victim's SnpInv finds no place. Y parks on S behind it. While
+  // W1 waits for its place, A retires if it has not yet, and the mask is
+  // written again, with open_way adding the empty way 2 for both of them.
+  task automatic order_snoop_set_round(bit retire_wake, bit open_way);
+    string  what;
+    longint a;
+    longint w1;
+    longint y;
+    longint woken_at;
+    longint opened_at;
+    longint released_at;
+    bit [15:0] way_mask;
+    int     slice;
+    int     set;
+    int     first;
+    int     first_read;
+
+    slice    = $urandom_range(7);
+    set      = $urandom_range((1 << `HYL_SET_W) - 1);
+    way_mask = retire_wake ? 16'h0002 : 16'h0001;
+    what     = $sformatf("slice %0d set %0d, W1 woken by %s%s", slice, set,
+                         retire_wake ? "A's retirement" : "a mask write",
+                         open_way ? ", way 2 opened while it waits" : "");
+    $display("%s", what);
+
+    order_snoop_fill(slice, set, what, 1'b0, a, w1, y, first, first_read);
 
     // W1 woken into a way whose victim needs a snoop
     woken_at = cycle;
@@ -1270,17 +1299,7 @@
 
     $display("%s: woken at %0d, mask written again at %0d, core 0 answers from %0d", what,
              woken_at, opened_at, released_at);
-    $display("%s: arrivals W1 %0d Y %0d, memory reads W1 %0d Y %0d, commits W1 %0d Y %0d", what,
-             order_taken_at(w1, first), order_taken_at(y, first), order_read_at(w1, first_read),
-             order_read_at(y, first_read), order_commit_at(w1, first), order_commit_at(y, first));
-    labels = '{"W1", "Y"};
-    lines  = '{w1, y};
-    order_among(order_reads, first_read, lines, seen);
-    order_expect({what, ": memory reads"}, lines, seen, lines, labels);
-    if (!open_way) begin
-      order_committed(lines, first, seen);
-      order_expect({what, ": commits"}, lines, seen, lines, labels);
-    end
+    order_expect_w1_y(what, w1, y, first, first_read, !open_way);
     order_mask(0, 16'hFFFF);
   endtask
 
@@ -1291,77 +1310,24 @@
   // take way 0 and read memory while A still holds way 1, instead of
   // waiting on S behind Y.
   task automatic order_snoop_class_round();
-    longint held[5];
-    longint grants[CORES];
-    longint lines[$];
-    longint seen[$];
-    string  labels[$];
     string  what;
     longint a;
     longint w1;
     longint y;
-    longint start;
     longint released_at;
     longint freed_at;
-    int     senders[5];
     int     slice;
     int     set;
-    int     other;
-    int     snooped;
     int     first;
     int     first_read;
 
     slice   = $urandom_range(7);
     set     = $urandom_range((1 << `HYL_SET_W) - 1);
-    senders = '{1, 2, 5, 6, 1};
     what    = $sformatf("slice %0d set %0d, W1 woken by a mask write, Y of class 1 on way 1",
                         slice, set);
     $display("%s", what);
 
-    // Victims of S held by core 7, snooped lines held by core 0
-    order_mask(0, 16'h0001);
-    for (int c = 0; c < CORES; c++) l2_cfg[c].cos = 0;
-    for (int k = 0; k < (INCLUSIVE ? 1 : `HYL_FILTER_WAYS); k++)
-      push(7, make_op(OP_LOAD, fresh_line(slice, set)));
-    for (int j = 0; j < 5; j++) begin
-      other   = (set + 1 + $urandom_range((1 << `HYL_SET_W) - 2)) % (1 << `HYL_SET_W);
-      held[j] = fresh_line(slice, other);
-      push(0, make_op(OP_LOAD, held[j]));
-    end
-    a  = fresh_line(slice, set);
-    w1 = fresh_line(slice, set);
-    y  = fresh_line(slice, set);
-    wait_idle(10000);
-
-    // A holds way 1, the only way of classes 0 and 1 for now
-    order_mask(0, 16'h0002);
-    order_mask(1, 16'h0002);
-    order_grants(grants);
-    l2_cfg[3].hold_compacks = 1'b1;
-    push(3, make_op(OP_LOAD, a, AFTER_DROP));
-    wait_grants(3, grants[3] + 1, "A", 2000);
-    first      = commit_log.size();
-    first_read = order_reads.size();
-
-    order_parks_baseline();
-    push(4, make_op(OP_LOAD, w1, AFTER_DROP));
-    order_park_step("W1 on its set", 1);
-
-    // Snoop queue full
-    l2_cfg[0].hold_snoops = 1'b1;
-    for (int j = 0; j < 5; j++) push(senders[j], make_op(OP_LOAD, held[j], AFTER_DROP));
-    start   = cycle;
-    snooped = 0;
-    while (snooped == 0 && cycle - start < 1000) begin
-      @(posedge clk);
-      foreach (held[j]) if (order_snoop_at.exists(held[j])) snooped++;
-    end
-    wait_cycles(60);
-    snooped = 0;
-    foreach (held[j]) if (order_snoop_at.exists(held[j])) snooped++;
-    if (snooped != 1)
-      tb_error($sformatf("%s: %0d snoops reached core 0, which takes one", what, snooped));
-    order_parks_baseline();
+    order_snoop_fill(slice, set, what, 1'b1, a, w1, y, first, first_read);
 
     // W1 woken into way 0, whose victim needs a snoop, and Y finds no way
     order_mask(0, 16'h0001);
@@ -1391,15 +1357,7 @@
     l2_cfg[6].cos = 0;
 
     $display("%s: core 0 answers from %0d, A released at %0d", what, released_at, freed_at);
-    $display("%s: arrivals W1 %0d Y %0d, memory reads W1 %0d Y %0d, commits W1 %0d Y %0d", what,
-             order_taken_at(w1, first), order_taken_at(y, first), order_read_at(w1, first_read),
-             order_read_at(y, first_read), order_commit_at(w1, first), order_commit_at(y, first));
-    labels = '{"W1", "Y"};
-    lines  = '{w1, y};
-    order_among(order_reads, first_read, lines, seen);
-    order_expect({what, ": memory reads"}, lines, seen, lines, labels);
-    order_committed(lines, first, seen);
-    order_expect({what, ": commits"}, lines, seen, lines, labels);
+    order_expect_w1_y(what, w1, y, first, first_read, 1'b1);
     order_mask(0, 16'hFFFF);
     order_mask(1, 16'hFFFF);
   endtask
@@ -1433,9 +1391,6 @@
   task automatic order_rejoin_round(bit hit, bit class_y = 1'b0);
     longint blocked[$];
     longint grants[CORES];
-    longint lines[$];
-    longint seen[$];
-    string  labels[$];
     string  what;
     longint d;
     longint a;
@@ -1541,15 +1496,7 @@
     at = order_position(order_writes, d, first_write);
     $display("%s: W1 woken at %0d, entries free from %0d, way freed at %0d, D written at %0d", what,
              woken_at, released_at, freed_at, (at < 0) ? -1 : order_write_cycles[at]);
-    $display("%s: arrivals W1 %0d Y %0d, memory reads W1 %0d Y %0d, commits W1 %0d Y %0d", what,
-             order_taken_at(w1, first), order_taken_at(y, first), order_read_at(w1, first_read),
-             order_read_at(y, first_read), order_commit_at(w1, first), order_commit_at(y, first));
-    labels = '{"W1", "Y"};
-    lines  = '{w1, y};
-    order_among(order_reads, first_read, lines, seen);
-    order_expect({what, ": memory reads"}, lines, seen, lines, labels);
-    order_committed(lines, first, seen);
-    order_expect({what, ": commits"}, lines, seen, lines, labels);
+    order_expect_w1_y(what, w1, y, first, first_read, 1'b1);
     order_mask(0, 16'hFFFF);
     if (class_y) order_mask(1, 16'hFFFF);
   endtask
