@@ -1362,19 +1362,30 @@
     order_mask(1, 16'hFFFF);
   endtask
 
-  task automatic t_order_snpq_set_leave();
+  task automatic order_snoop_test(bit class_y);
     set_memory(ORDER_MEMORY_LATENCY, ORDER_MEMORY_LATENCY, ORDER_MEMORY_LATENCY, 100, 0, 0);
     l2_cfg[0].snp_depth = 1;
     for (int c = 0; c < CORES; c++) l2_cfg[c].ddat_depth = 16;
     start_test();
     queue_watch_begin();
-    order_snoop_set_round(1'b0, 1'b0);
-    order_snoop_set_round(1'b0, 1'b1);
-    order_snoop_set_round(1'b1, 1'b0);
-    order_snoop_set_round(1'b1, 1'b1);
-    order_snoop_class_round();
+    if (class_y) begin
+      order_snoop_class_round();
+    end else begin
+      order_snoop_set_round(1'b0, 1'b0);
+      order_snoop_set_round(1'b0, 1'b1);
+      order_snoop_set_round(1'b1, 1'b0);
+      order_snoop_set_round(1'b1, 1'b1);
+    end
     queue_watch_on = 1'b0;
     print_stats();
+  endtask
+
+  task automatic t_order_snpq_set_leave();
+    order_snoop_test(1'b0);
+  endtask
+
+  task automatic t_order_snpq_set_class();
+    order_snoop_test(1'b1);
   endtask
 
   // A waiter of a set that comes back from the writeback buffer queue to
@@ -1501,15 +1512,21 @@
     if (class_y) order_mask(1, 16'hFFFF);
   endtask
 
-  task automatic t_order_set_rejoin();
+  task automatic order_rejoin_test(bit class_y);
     set_memory(ORDER_MEMORY_LATENCY, ORDER_MEMORY_LATENCY, ORDER_MEMORY_LATENCY, 100, 0, 0);
     for (int c = 0; c < CORES; c++) l2_cfg[c].ddat_depth = 16;
     start_test();
     queue_watch_begin();
-    order_rejoin_round(1'b0);
-    order_rejoin_round(1'b1);
-    order_rejoin_round(1'b0, 1'b1);
-    order_rejoin_round(1'b1, 1'b1);
+    order_rejoin_round(1'b0, class_y);
+    order_rejoin_round(1'b1, class_y);
     queue_watch_on = 1'b0;
     print_stats();
+  endtask
+
+  task automatic t_order_set_rejoin();
+    order_rejoin_test(1'b0);
+  endtask
+
+  task automatic t_order_set_rejoin_young();
+    order_rejoin_test(1'b1);
   endtask

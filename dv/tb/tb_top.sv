@@ -2728,7 +2728,9 @@ module tb_top #(
       "t_order_set_wb_leave":  t_order_set_wb_leave();
       "t_order_noninc_wb_fill": t_order_noninc_wb_fill();
       "t_order_snpq_set_leave": t_order_snpq_set_leave();
+      "t_order_snpq_set_class": t_order_snpq_set_class();
       "t_order_set_rejoin":    t_order_set_rejoin();
+      "t_order_set_rejoin_young": t_order_set_rejoin_young();
       "t_lone_upgrade":        t_lone_upgrade();
       "t_corner_maint_wait":   t_corner_maint_wait();
       "t_corner_upgrade_wait": t_corner_upgrade_wait();
