@@ -196,8 +196,9 @@ runs each step.
 ## Known issues
 
 A test named below in code font would be run by `make test` and expected
-to fail, so that it does not fail the run. No test is so listed at
-present. Every other gap is listed with its reason.
+to fail, so that it does not fail the run. At present these are
+t_order_snpq_set_class and t_order_set_rejoin_young. Every other gap is
+listed with its reason.
 
 - In the non-inclusive build the memory read of a miss still waits for its
   filter victim's SnpInv answers in one case: the victim is outside the LLC,
@@ -309,7 +310,14 @@ present. Every other gap is listed with its reason.
   (740) and hyl_slice_pipe.v (640) are over 600 lines, mostly port lists,
   wire declarations and instance connections. The tracker's logic is about
   500 lines.
-- Every t_order_* test passes in both builds, and no test shows a
+- `t_order_snpq_set_class` and `t_order_set_rejoin_young` fail in both
+  builds. A waiter that leaves its set's queue for a snoop queue place or a
+  writeback buffer entry rejoins the queue at the tail, so a younger miss of
+  another class that parked on the set meanwhile is woken first. The younger
+  miss can then take a way the older one may use, or keep the older one
+  parked until a way holder retires. This breaks the specification's age
+  order, but no test has seen a retirement past the bound.
+- The other t_order_* tests pass in both builds, and no test shows a
   retirement past the bound. Non-inclusive WriteBacks whose dirty victims
   wait for the victim writer while it serves another WriteBack park on
   their sets and are all woken when it hands its write to the memory port,
@@ -319,8 +327,9 @@ present. Every other gap is listed with its reason.
   behind younger waiters of its set, and an entry that holds a writeback
   buffer entry but finds its way taken might join its set's queue again at
   the tail. t_order_snpq_set_leave and t_order_set_rejoin were written for
-  them and pass in both builds. Whether they reach the suspected paths was
-  not checked.
+  them and pass in both builds, but they do not reach these paths.
+  t_order_snpq_set_class and t_order_set_rejoin_young do, and they fail as
+  the entry above describes.
 - At the ports, t_maint_flush_ackstorm gives each slice a CompAck in 43 to
   47% of its cycles, because read hits give a slice at most one CompAck
   every two cycles. The tracker bench tb_tracker_align gives the tracker a
