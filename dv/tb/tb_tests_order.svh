@@ -1156,45 +1156,40 @@
     print_stats();
   endtask
 
-  // A waiter of a set that leaves for a snoop queue place. Core 7 holds the
-  // victims of set S (the LLC line in way 0, or every filter entry of the
-  // set), A holds way 1 behind its CompAck and W1 parks on S. Core 0 takes
-  // one snoop and sits on it, so four more jobs fill the snoop queue. W1 is
-  // then woken by a mask write into way 0 or by A's retirement into way 1,
-  // and its victim's SnpInv finds no place. Y parks on S behind it. While
-  // W1 waits for its place, A retires if it has not yet, and the mask is
-  // written again, with open_way adding the empty way 2 for both of them.
-  task automatic order_snoop_set_round(bit retire_wake, bit open_way);
-    longint held[5];
-    longint grants[CORES];
+  // Memory reads, and with commits set also commits, in the order W1, Y
+  task automatic order_expect_w1_y(string what, longint w1, longint y, int first, int first_read,
+                                   bit commits);
     longint lines[$];
     longint seen[$];
     string  labels[$];
-    string  what;
-    longint a;
-    longint w1;
-    longint y;
+
+    $display("%s: arrivals W1 %0d Y %0d, memory reads W1 %0d Y %0d, commits W1 %0d Y %0d", what,
+             order_taken_at(w1, first), order_taken_at(y, first), order_read_at(w1, first_read),
+             order_read_at(y, first_read), order_commit_at(w1, first), order_commit_at(y, first));
+    labels = '{"W1", "Y"};
+    lines  = '{w1, y};
+    order_among(order_reads, first_read, lines, seen);
+    order_expect({what, ": memory reads"}, lines, seen, lines, labels);
+    if (commits) begin
+      order_committed(lines, first, seen);
+      order_expect({what, ": commits"}, lines, seen, lines, labels);
+    end
+  endtask
+
+  // Core 7 holds the victims of set S and A holds way 1 behind its CompAck,
+  // the only way of class 0 and, with class_one set, of class 1. W1 parks on
+  // S, and core 0 sits on one snoop while four more jobs fill the snoop queue.
+  task automatic order_snoop_fill(int slice, int set, string what, bit class_one,
+                                  output longint a, output longint w1, output longint y,
+                                  output int first, output int first_read);
+    longint held[5];
+    longint grants[CORES];
     longint start;
-    longint woken_at;
-    longint opened_at;
-    longint released_at;
-    bit [15:0] way_mask;
     int     senders[5];
-    int     slice;
-    int     set;
     int     other;
     int     snooped;
-    int     first;
-    int     first_read;
 
-    slice    = $urandom_range(7);
-    set      = $urandom_range((1 << `HYL_SET_W) - 1);
-    senders  = '{1, 2, 5, 6, 1};
-    way_mask = retire_wake ? 16'h0002 : 16'h0001;
-    what     = $sformatf("slice %0d set %0d, W1 woken by %s%s", slice, set,
-                         retire_wake ? "A's retirement" : "a mask write",
-                         open_way ? ", way 2 opened while it waits" : "");
-    $display("%s", what);
+    senders = '{1, 2, 5, 6, 1};
 
     // Victims of S held by core 7, snooped lines held by core 0
     order_mask(0, 16'h0001);
@@ -1211,8 +1206,9 @@
     y  = fresh_line(slice, set);
     wait_idle(10000);
 
-    // A holds way 1, the only way of class 0 for now
+    // A holds way 1, the only way of class 0, and of class 1 with class_one
     order_mask(0, 16'h0002);
+    if (class_one) order_mask(1, 16'h0002);
     order_grants(grants);
     l2_cfg[3].hold_compacks = 1'b1;
     push(3, make_op(OP_LOAD, a, AFTER_DROP));
@@ -1239,6 +1235,39 @@
     if (snooped != 1)
       tb_error($sformatf("%s: %0d snoops reached core 0, which takes one", what, snooped));
     order_parks_baseline();
+  endtask
+
+  // A waiter of a set that leaves for a snoop queue place. Core 7 holds the
+  // victims of set S (the LLC line in way 0, or every filter entry of the
+  // set), A holds way 1 behind its CompAck and W1 parks on S. Core 0 takes
+  // one snoop and sits on it, so four more jobs fill the snoop queue. W1 is
+  // then woken by a mask write into way 0 or by A's retirement into way 1,
+  // and its victim's SnpInv finds no place. Y parks on S behind it. While
+  // W1 waits for its place, A retires if it has not yet, and the mask is
+  // written again, with open_way adding the empty way 2 for both of them.
+  task automatic order_snoop_set_round(bit retire_wake, bit open_way);
+    string  what;
+    longint a;
+    longint w1;
+    longint y;
+    longint woken_at;
+    longint opened_at;
+    longint released_at;
+    bit [15:0] way_mask;
+    int     slice;
+    int     set;
+    int     first;
+    int     first_read;
+
+    slice    = $urandom_range(7);
+    set      = $urandom_range((1 << `HYL_SET_W) - 1);
+    way_mask = retire_wake ? 16'h0002 : 16'h0001;
+    what     = $sformatf("slice %0d set %0d, W1 woken by %s%s", slice, set,
+                         retire_wake ? "A's retirement" : "a mask write",
+                         open_way ? ", way 2 opened while it waits" : "");
+    $display("%s", what);
+
+    order_snoop_fill(slice, set, what, 1'b0, a, w1, y, first, first_read);
 
     // W1 woken into a way whose victim needs a snoop
     woken_at = cycle;
@@ -1270,32 +1299,93 @@
 
     $display("%s: woken at %0d, mask written again at %0d, core 0 answers from %0d", what,
              woken_at, opened_at, released_at);
-    $display("%s: arrivals W1 %0d Y %0d, memory reads W1 %0d Y %0d, commits W1 %0d Y %0d", what,
-             order_taken_at(w1, first), order_taken_at(y, first), order_read_at(w1, first_read),
-             order_read_at(y, first_read), order_commit_at(w1, first), order_commit_at(y, first));
-    labels = '{"W1", "Y"};
-    lines  = '{w1, y};
-    order_among(order_reads, first_read, lines, seen);
-    order_expect({what, ": memory reads"}, lines, seen, lines, labels);
-    if (!open_way) begin
-      order_committed(lines, first, seen);
-      order_expect({what, ": commits"}, lines, seen, lines, labels);
-    end
+    order_expect_w1_y(what, w1, y, first, first_read, !open_way);
     order_mask(0, 16'hFFFF);
   endtask
 
-  task automatic t_order_snpq_set_leave();
+  // The same waiter W1 of set S, woken by a mask write into way 0 while the
+  // snoop queue is full, but the younger Y is of class 1, whose only way is
+  // A's way 1. Y finds no way and parks on S while W1 waits for its place.
+  // W1 first parked on S before Y, so once its snoop has a place it must
+  // take way 0 and read memory while A still holds way 1, instead of
+  // waiting on S behind Y.
+  task automatic order_snoop_class_round();
+    string  what;
+    longint a;
+    longint w1;
+    longint y;
+    longint released_at;
+    longint freed_at;
+    int     slice;
+    int     set;
+    int     first;
+    int     first_read;
+
+    slice   = $urandom_range(7);
+    set     = $urandom_range((1 << `HYL_SET_W) - 1);
+    what    = $sformatf("slice %0d set %0d, W1 woken by a mask write, Y of class 1 on way 1",
+                        slice, set);
+    $display("%s", what);
+
+    order_snoop_fill(slice, set, what, 1'b1, a, w1, y, first, first_read);
+
+    // W1 woken into way 0, whose victim needs a snoop, and Y finds no way
+    order_mask(0, 16'h0001);
+    order_park_step("W1 on a snoop queue place", 1);
+    l2_cfg[6].cos = 1;
+    push(6, make_op(OP_LOAD, y, AFTER_DROP));
+    order_park_step("Y on its set", 1);
+    wait_cycles(100);
+    if (order_position(order_reads, w1, first_read) >= 0)
+      $display("%s: W1 read memory at cycle %0d, before its snoop had a place", what,
+               order_read_at(w1, first_read));
+
+    // Snoop places come free while A still holds way 1
+    released_at = cycle;
+    l2_cfg[0].hold_snoops = 1'b0;
+    order_wait_read(w1, first_read, 400);
+    if (order_position(order_reads, w1, first_read) < 0)
+      tb_error($sformatf("%s: W1 had no memory read within 400 cycles of cycle %0d, %s", what,
+                         released_at, "when snoop places came free and only Y waited on S"));
+    if (order_position(order_reads, y, first_read) >= 0)
+      tb_error($sformatf("%s: Y read memory at cycle %0d, while A still held way 1", what,
+                         order_read_at(y, first_read)));
+
+    freed_at = cycle;
+    l2_cfg[3].hold_compacks = 1'b0;
+    wait_idle(20000);
+    l2_cfg[6].cos = 0;
+
+    $display("%s: core 0 answers from %0d, A released at %0d", what, released_at, freed_at);
+    order_expect_w1_y(what, w1, y, first, first_read, 1'b1);
+    order_mask(0, 16'hFFFF);
+    order_mask(1, 16'hFFFF);
+  endtask
+
+  task automatic order_snoop_test(bit class_y);
     set_memory(ORDER_MEMORY_LATENCY, ORDER_MEMORY_LATENCY, ORDER_MEMORY_LATENCY, 100, 0, 0);
     l2_cfg[0].snp_depth = 1;
     for (int c = 0; c < CORES; c++) l2_cfg[c].ddat_depth = 16;
     start_test();
     queue_watch_begin();
-    order_snoop_set_round(1'b0, 1'b0);
-    order_snoop_set_round(1'b0, 1'b1);
-    order_snoop_set_round(1'b1, 1'b0);
-    order_snoop_set_round(1'b1, 1'b1);
+    if (class_y) begin
+      order_snoop_class_round();
+    end else begin
+      order_snoop_set_round(1'b0, 1'b0);
+      order_snoop_set_round(1'b0, 1'b1);
+      order_snoop_set_round(1'b1, 1'b0);
+      order_snoop_set_round(1'b1, 1'b1);
+    end
     queue_watch_on = 1'b0;
     print_stats();
+  endtask
+
+  task automatic t_order_snpq_set_leave();
+    order_snoop_test(1'b0);
+  endtask
+
+  task automatic t_order_snpq_set_class();
+    order_snoop_test(1'b1);
   endtask
 
   // A waiter of a set that comes back from the writeback buffer queue to
@@ -1304,13 +1394,14 @@
   // entry and Y parks on S behind it. Before an entry comes free, way 0 is
   // taken from W1 either by a mask write that leaves class 0 only way 1,
   // which A holds, or by H's hit on D, which locks way 0. W1 must then take
-  // the way that comes free next ahead of Y.
-  task automatic order_rejoin_round(bit hit);
+  // the way that comes free next ahead of Y. With class_y set, Y is of
+  // class 1, whose only way is A's way 1, and is sent once way 0 is taken.
+  // Y then parks on S and is already waiting there when W1 comes back with
+  // its entry. Sent earlier, Y would hold back H's hit in the non-inclusive
+  // build, where a hit without a filter entry waits for the set's waiters.
+  task automatic order_rejoin_round(bit hit, bit class_y = 1'b0);
     longint blocked[$];
     longint grants[CORES];
-    longint lines[$];
-    longint seen[$];
-    string  labels[$];
     string  what;
     longint d;
     longint a;
@@ -1331,8 +1422,8 @@
     slice  = $urandom_range(7);
     set    = $urandom_range((1 << `HYL_SET_W) - 1);
     holder = hit ? 2 : 3;
-    what   = $sformatf("slice %0d set %0d, way 0 taken from W1 by %s", slice, set,
-                       hit ? "a hit" : "a mask write");
+    what   = $sformatf("slice %0d set %0d, way 0 taken from W1 by %s%s", slice, set,
+                       hit ? "a hit" : "a mask write", class_y ? ", Y of class 1 on way 1" : "");
     $display("%s", what);
 
     order_mask(0, 16'h0001);
@@ -1350,6 +1441,7 @@
 
     // A holds way 1, the only way of class 0 for now
     order_mask(0, 16'h0002);
+    if (class_y) order_mask(1, 16'h0002);
     order_grants(grants);
     l2_cfg[3].hold_compacks = 1'b1;
     push(3, make_op(OP_LOAD, a, AFTER_DROP));
@@ -1366,8 +1458,10 @@
     woken_at = cycle;
     order_mask(0, 16'h0001);
     order_park_step("W1 on an entry", 1);
-    push(6, make_op(OP_LOAD, y, AFTER_DROP));
-    order_park_step("Y on its set", 1);
+    if (!class_y) begin
+      push(6, make_op(OP_LOAD, y, AFTER_DROP));
+      order_park_step("Y on its set", 1);
+    end
 
     // Way 0 taken from W1
     if (hit) begin
@@ -1381,6 +1475,12 @@
     end else begin
       order_mask(0, 16'h0002);
       wait_cycles(100);
+    end
+    if (class_y) begin
+      order_parks_baseline();
+      l2_cfg[6].cos = 1;
+      push(6, make_op(OP_LOAD, y, AFTER_DROP));
+      order_park_step("Y on its set", 1);
     end
 
     // Entries come free while the way W1 may take is still held
@@ -1397,6 +1497,9 @@
     freed_at = cycle;
     l2_cfg[holder].hold_compacks = 1'b0;
     wait_cycles(200);
+    if (class_y && hit && order_position(order_reads, w1, first_read) < 0)
+      tb_error($sformatf("%s: W1 had no memory read within 200 cycles of H's release at %0d, %s",
+                         what, freed_at, "while only the younger Y waited on S"));
     l2_cfg[3].hold_compacks = 1'b0;
     wait_idle(20000);
     for (int c = 0; c < CORES; c++) l2_cfg[c].cos = 0;
@@ -1404,25 +1507,26 @@
     at = order_position(order_writes, d, first_write);
     $display("%s: W1 woken at %0d, entries free from %0d, way freed at %0d, D written at %0d", what,
              woken_at, released_at, freed_at, (at < 0) ? -1 : order_write_cycles[at]);
-    $display("%s: arrivals W1 %0d Y %0d, memory reads W1 %0d Y %0d, commits W1 %0d Y %0d", what,
-             order_taken_at(w1, first), order_taken_at(y, first), order_read_at(w1, first_read),
-             order_read_at(y, first_read), order_commit_at(w1, first), order_commit_at(y, first));
-    labels = '{"W1", "Y"};
-    lines  = '{w1, y};
-    order_among(order_reads, first_read, lines, seen);
-    order_expect({what, ": memory reads"}, lines, seen, lines, labels);
-    order_committed(lines, first, seen);
-    order_expect({what, ": commits"}, lines, seen, lines, labels);
+    order_expect_w1_y(what, w1, y, first, first_read, 1'b1);
     order_mask(0, 16'hFFFF);
+    if (class_y) order_mask(1, 16'hFFFF);
   endtask
 
-  task automatic t_order_set_rejoin();
+  task automatic order_rejoin_test(bit class_y);
     set_memory(ORDER_MEMORY_LATENCY, ORDER_MEMORY_LATENCY, ORDER_MEMORY_LATENCY, 100, 0, 0);
     for (int c = 0; c < CORES; c++) l2_cfg[c].ddat_depth = 16;
     start_test();
     queue_watch_begin();
-    order_rejoin_round(1'b0);
-    order_rejoin_round(1'b1);
+    order_rejoin_round(1'b0, class_y);
+    order_rejoin_round(1'b1, class_y);
     queue_watch_on = 1'b0;
     print_stats();
+  endtask
+
+  task automatic t_order_set_rejoin();
+    order_rejoin_test(1'b0);
+  endtask
+
+  task automatic t_order_set_rejoin_young();
+    order_rejoin_test(1'b1);
   endtask
