@@ -327,9 +327,13 @@ listed with its reason.
   behind younger waiters of its set, and an entry that holds a writeback
   buffer entry but finds its way taken might join its set's queue again at
   the tail. t_order_snpq_set_leave and t_order_set_rejoin were written for
-  them and pass in both builds, but they do not reach these paths.
-  t_order_snpq_set_class and t_order_set_rejoin_young do, and they fail as
-  the entry above describes.
+  them and pass in both builds. A probe in a copy of the RTL showed that the
+  first never has a set head that parks for a snoop queue place come back
+  to park on its set behind waiters, and that the second has entries with a
+  writeback buffer entry rejoin their set's queue only at its head or behind
+  older waiters. The rounds of t_order_snpq_set_class and
+  t_order_set_rejoin_young reach both paths, as the same probe showed, and
+  fail as the entry above describes.
 - At the ports, t_maint_flush_ackstorm gives each slice a CompAck in 43 to
   47% of its cycles, because read hits give a slice at most one CompAck
   every two cycles. The tracker bench tb_tracker_align gives the tracker a
