@@ -111,7 +111,9 @@ and have no meaning in simulation.
      - A requester that stays up has its grant taken before N - 1 grants to
        others are taken
      - ``a_bounded_wait``
-     - ``hyl_rr_arb_fv_chk.a_taken_within_n``
+     - ``hyl_rr_arb_fv_chk.a_taken_within_n`` for arbiters whose pointer
+       moves with the grant, ``hyl_rr_arb_chk.a_deferred_passed_once`` for
+       those whose pointer moves a cycle later (no proof covers these)
    * - hyl_fabric_ingress
      - The agent's credits plus its queued flits never exceed the depth, no
        credit before init, every owed credit goes back at once
