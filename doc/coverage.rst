@@ -21,11 +21,11 @@ Running it
 ----------
 
 The benches are compiled at ``-O1`` in 48 output groups, except the
-testbench module's own C++ class of ``tb_top`` and the set-up files of each
-bench's root, which are compiled at ``-O0`` because they take most of the
-build time at ``-O1`` and little of the run time. In a unit bench the root's
-set-up holds every coverage point in one file, which took over half an hour
-at ``-O1`` and about a minute at ``-O0``. The C reference model is compiled as C++ here. Only the RTL and the
+testbench module's own C++ class of ``tb_top`` and every bench's set-up
+files (the ones Verilator names ``__Slow``), which are compiled at ``-O0``
+because they take most of the build time at ``-O1`` and little of the run
+time. In a unit bench the set-up holds every coverage point in one file,
+which took over half an hour at ``-O1`` and about a minute at ``-O0``. The C reference model is compiled as C++ here. Only the RTL and the
 cover module are measured, so the testbench, the checkers and the unit
 benches are built with line coverage off (a Verilator control file written
 into the build folder). This leaves every RTL and cover point in place and
@@ -35,9 +35,9 @@ itself keeps the front end's 2 GB of ``tb_top`` resident to the end. That
 split is how the ``tb_top`` builds of the last run were compiled
 (see Results).
 
-The unit benches are built and run first, one job each. The two ``tb_top``
-builds then share the jobs, and they start only when 6.5 GiB per build is
-available, because each peaks at about 5 GB. The script waits for that
+The two ``tb_top`` builds start first and share the jobs, once 6.5 GiB per
+build is available, because each peaks at about 5 GB. The unit benches are
+built and run beside them, one job each. The script waits for that
 memory for up to the build time-out and prints what is available every
 minute. The top-level tests then use all the jobs. Use ``--jobs 3`` or
 ``--jobs 4`` on a shared machine.

@@ -30,7 +30,7 @@ BUILD = ("verilator --cc --exe --main --quiet --timing --assert -Wno-fatal -Wno-
          "&& MAKEFILES={makefile} make -s -C {objdir} -f V{top}.mk -j {threads}")
 # The testbench's own module is one C++ class of some 40 MB, which takes most
 # of the build at -O1 and little of the run time, so it is compiled at -O0.
-# So are the root's set-up files, which run once and, in a unit bench, hold
+# So are the set-up files (__Slow), which run once and, in a unit bench, hold
 # every coverage point in one file that took over half an hour at -O1.
 # These files cannot use the precompiled header made at -O1, so they include
 # the header itself. Make reads this file through MAKEFILES.
@@ -38,8 +38,8 @@ BENCH_MAKEFILE = """\
 V{top}_{top}__%.o: CPPFLAGS += -O0
 V{top}_{top}__%.o: VK_PCH_I_FAST = -include V{top}__pch.h
 V{top}_{top}__%.o: VK_PCH_I_SLOW = -include V{top}__pch.h
-V{top}___024root__%__Slow.o: CPPFLAGS += -O0
-V{top}___024root__%__Slow.o: VK_PCH_I_SLOW = -include V{top}__pch.h
+%__Slow.o: CPPFLAGS += -O0
+%__Slow.o: VK_PCH_I_SLOW = -include V{top}__pch.h
 """
 RUN = "{objdir}/V{top} +verilator+seed+{seed} {plusargs} +verilator+coverage+file+{data}"
 # Only the RTL and the cover module are reported, so the testbench files get
@@ -315,16 +315,14 @@ def main():
         problems.append("report only: no build or test was run")
         built, outcomes = dict.fromkeys(builds, True), {}
     else:
-        # Units first, which need little memory, then the two tb_top builds
-        # sharing the jobs once the machine has room for both
+        # The two tb_top builds start first, sharing the jobs, once the
+        # machine has room for both. The units, which need little memory, are
+        # built and run beside them.
         def run_all(chosen):
             chosen = sorted(chosen, key=lambda t: -durations.get(t["name"], 1e9))
             with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs)) as pool:
                 return dict(zip((t["name"] for t in chosen), pool.map(run, chosen)))
 
-        with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs)) as pool:
-            built = dict(zip(unit_builds, pool.map(lambda k: build(k, 1), unit_builds)))
-        results = run_all(t for t in tests if t["key"] in unit_builds and built[t["key"]])
         need, waited = args.top_memory * len(top_builds), time.monotonic()
         room = args.no_build or not top_builds or available_gib() >= need
         while not room and time.monotonic() - waited < args.build_timeout:
@@ -335,9 +333,12 @@ def main():
         if not room:
             problems.append(f"{need:.0f} GiB never came free for the tb_top builds")
         threads = max(1, args.jobs // max(1, len(top_builds)))
-        with concurrent.futures.ThreadPoolExecutor(max(1, len(top_builds))) as pool:
-            built.update(zip(top_builds, pool.map(lambda k: room and build(k, threads),
-                                                  top_builds)))
+        with concurrent.futures.ThreadPoolExecutor(max(1, len(top_builds))) as top_pool:
+            top_built = top_pool.map(lambda k: room and build(k, threads), top_builds)
+            with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs)) as pool:
+                built = dict(zip(unit_builds, pool.map(lambda k: build(k, 1), unit_builds)))
+            results = run_all(t for t in tests if t["key"] in unit_builds and built[t["key"]])
+            built.update(zip(top_builds, top_built))
         print(f"coverage: builds took {(time.monotonic() - started) / 60:.1f} min "
               "with the unit tests", flush=True)
         results.update(run_all(t for t in tests if t["key"] in top_builds and built[t["key"]]))
