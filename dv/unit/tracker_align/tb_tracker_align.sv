@@ -1538,17 +1538,10 @@ module tb_tracker_align;
   task automatic case_completions();
     bound_steps = 40;
     for (int number = 0; number < COMPLETION_ROUNDS; number++) begin
-      automatic int lanes_done = 0;
-      for (int lane = 0; lane < 2; lane++) begin
-        fork
-          automatic int which = lane;
-          begin
-            completion_lane(which, number);
-            lanes_done++;
-          end
-        join_none
-      end
-      wait (lanes_done == 2);
+      fork
+        completion_lane(0, number);
+        completion_lane(1, number);
+      join
       completion_rounds++;
     end
     for (int core = 0; core < 8; core++) wait_acked(core, "completion rounds");
