@@ -38,7 +38,7 @@ PNR_SYNTH = SYNTH_LIBS="$(SYNTH_CELL_LIBS) $(PNR_MACRO_LIBS)" SYNTH_THREADS=$(PN
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) WORK_HOME=$(PNR_FLOW_DIR) \
 	NUM_CORES=$(PNR_CORES) OPENROAD_EXE=$(shell command -v laypnr) \
-	SYNTH_NETLIST_FILES=$(PNR_NETLIST) SLICE_MACROS="$$(cat $(PNR_MACRO_LIST))"
+	SYNTH_NETLIST_FILES=$(PNR_NETLIST) SLICE_MACROS="$$(cat $(PNR_MACRO_LIST))" SLICE_BUILD=$(PNR_BUILD)
 
 # Sign-off figures of the routed design, from syn/pnr_signoff.tcl
 PNR_SIGNOFF = $(PNR_FLOW) -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc run \
