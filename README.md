@@ -180,7 +180,7 @@ runs each step.
 | All traffic in one tag bank, WriteBacks and fills among reads, worst retirement | the specification's retirement bound (26,560 cycles in the test) | 814 cycles inclusive, 1,272 non-inclusive | `make test` (t_one_tag_bank) |
 | Whole-cache flush under saturating core and I/O traffic, cycles | the specification's walk bound (17.3 M inclusive, 30.8 M non-inclusive in the test) | 68,638 inclusive, 120,438 non-inclusive | `make test` (t_maint_flush_saturated) |
 | One-line range flush under traffic, from the start write to the interrupt, memory latency fixed at 40 cycles | none set | 73 inclusive, 74 non-inclusive | `make test` (t_maint_range_addr) |
-| Random regression, three tests, 50 seeds of 100,000 cycles in each build | every run passes | 300 of 300 runs pass (seeds 1001 to 1050), 152 minutes on four jobs | `make regress` |
+| Random regression, three tests, 50 seeds of 100,000 cycles in each build | every run passes | 300 of 300 runs pass (seeds 1001 to 1050), 152 minutes on four jobs; the round-robin checker's wait check for late-pointer arbiters was added after these runs | `make regress` |
 | Proofs | every task decides and passes | 37 of 37 pass | `make formal` |
 | Protocol, credit and pipeline models | every run passes | 10 of 10 runs pass | `make model` |
 | Line and branch coverage of each RTL file | 90% | not run on this RTL; on the earlier RTL every file with points at 90% or more, 99.6% of lines and 99.8% of branches in all, lowest hyl_filter_actions with 97.6% and 97.5% (run in parts, see known issues) | `make coverage` (doc/coverage.rst) |
