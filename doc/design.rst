@@ -1332,7 +1332,7 @@ Timing
 
 The table gives the worst endpoint of each unit that has a failing endpoint
 at 2.5 ns in either build or run of ``make synth`` on the whole design of
-this RTL, at the slow corner with ideal clocks, as slack before buffering and
+the RTL before the merged completion register, at the slow corner with ideal clocks, as slack before buffering and
 after fan-out repair. The runs
 and their constraints are described in the layout description ("Synthesis
 of the full design"). After repair the worst paths are bound by logic depth.
@@ -1579,8 +1579,10 @@ macros and its write rows with strobes (32 x 288) in seven.
 Flop budget
 -----------
 
-The tables give the flops of each unit as measured by ``make synth`` on the
-current RTL, in both builds. Synthesis keeps each slice whole, and the
+The tables give the flops of each unit as measured by ``make synth`` in both
+builds on the RTL before the last two changes (the merged read completion
+register and the head test taken out of the action tables), which was the
+last run of that target. Synthesis keeps each slice whole, and the
 report assigns every flop to a unit by its instance path (the patterns are
 in ``syn/units.tsv``), so the units add up to the design's total. All eight
 slices have the same counts. The specification's limit is 8,000 flops a
@@ -1727,8 +1729,11 @@ What was run
 ------------
 
 The flop counts come from ``make synth`` on both builds of the whole design
-on this RTL, as stated under `Flop budget`_. The cycle table of the hit path
+on the RTL before the merged completion register, less its seven flops, as
+stated under `Flop budget`_. The cycle table of the hit path
 was derived from the RTL, and ``t_hit_latency`` measures its total of 16
 cycles. The timing table under `Timing`_ comes from the same ``make synth``
-runs. The SRAM table was checked against the macro table and the RAM
-wrappers' choice of macro for every array. Layout was not run on this RTL.
+runs, on the same earlier RTL. The SRAM table was checked against the macro
+table and the RAM wrappers' choice of macro for every array. The layout of
+one slice at reduced capacity was run on this RTL (see the layout
+description).
