@@ -187,7 +187,7 @@ runs each step.
 | Cover points of the test plan | every point hit | not run on this RTL; 46 of 46 on the earlier RTL | `make coverage` (doc/coverage.rst) |
 | Metadata per LLC line, inclusive | 56 bits | 45 bits | by construction (doc/design.rst) |
 | Metadata per filter entry, non-inclusive | 44 bits | 42 bits | by construction (doc/design.rst) |
-| Flops per slice | under 8,000 | 7,545 inclusive, 7,889 non-inclusive on the RTL before the merged completion register, which removes seven a slice (7,538 and 7,882, counted, not synthesized) | `make synth` |
+| Flops per slice | under 8,000 | 7,545 inclusive, 7,889 non-inclusive on the RTL before the merged completion register; a run on this RTL stopped after its first job counted 7,544 inclusive | `make synth` |
 | Full design at 2.5 ns, slow corner, before buffering | no negative slack | worst slack -568.8 ps inclusive, -573.1 ps non-inclusive (missed), on the RTL before the merged completion register | `make synth` |
 | Full design at 2.5 ns, slow corner, after fan-out repair | no negative slack | worst slack -342.4 ps inclusive, -334.3 ps non-inclusive (missed), on the RTL before the merged completion register | `make synth` |
 | One slice at `SET_W = 5`, 2.5 ns, WC and BC corners | no negative slack | not run on this RTL; on the earlier RTL, inclusive: setup +88.6 ps WC, hold +2.9 ps BC worst; non-inclusive: setup +79.0 ps WC, hold +15.0 ps BC worst; both routed with no DRC violation, proved equal to the RTL and leaving reset with every control output known | `make pnr-all` (doc/layout.rst) |
@@ -208,9 +208,10 @@ listed with its reason.
   figure (85.6%) is only 0.6 points above its target.
 - `make synth` was not run on this RTL. Its last run was on the RTL before
   two changes of this release: the memory read completion register that the
-  memory handler and the data buffer both held is now one (seven flops a
-  slice fewer, counted from the RTL), and the action tables no longer test
-  the head bit on a request pass (combinational logic only). A run of the
+  memory handler and the data buffer both held is now one (seven register
+  bits in the RTL, which synthesis had already merged), and the action
+  tables no longer test the head bit on a request pass (combinational logic
+  only). A run of the
   four synthesis jobs one at a time was stopped after its first job
   (inclusive, before buffering: 82,779 flops in the design and -693.5 ps),
   so that the coverage run's two top-level builds had the memory they need,
