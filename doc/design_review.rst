@@ -589,9 +589,10 @@ listed in the models document.
      - Neither table tests the head bit on a request pass, and the tag
        pipeline checker asserts that a request pass is its line's head. The
        handler and the tracker take the completion from the buffer's
-       register, 7 flops a slice fewer.
+       register, seven register bits fewer in the RTL. Synthesis had
+       already merged the two copies.
      - Tag pipeline checker in every top-level test, ``tb_mem_handler``,
-       ``tb_data_buffer``, the memory handler's proofs, ``make synth``
+       ``tb_data_buffer``, the memory handler's proofs
    * - 54
      - Mutant M039, the lock of the way into which a ReadShared's dirty
        snoop data is written before it goes to memory, survived every test.
