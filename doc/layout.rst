@@ -75,8 +75,9 @@ Flow
 1. Synthesis of the slice at the slow corner, flat, into ``synth/hyl_slice.v``,
    and the list of the macros in that netlist (``macros.txt``).
 2. The stock OpenROAD-flow-scripts from that netlist to a routed and filled
-   design, with ``syn/config.mk`` (45% core utilization, placement density
-   0.55, a 2 um macro halo).
+   design, with ``syn/config.mk`` (45% core utilization in the inclusive
+   build and 40% in the non-inclusive one, placement density 0.55, a 2 um
+   macro halo).
 3. ``syn/pnr_signoff.tcl`` on the final database with its extracted
    parasitics. It writes setup and hold slack at each corner, the count of
    signal nets without wires and the router's design rule check to
@@ -95,37 +96,40 @@ from ``signoff.txt``.
 Results
 -------
 
-Measured by ``make pnr-all`` on the RTL before the action tables' shared
-decode unit and the two waiting-order fixes, both builds one after the
-other, on a machine shared with the coverage run, the gate-level test and
-the test suite (load average 30 to 65 on eight cores):
+Measured on this RTL. ``make pnr-all`` ran both builds one after the other
+with 45% core utilization in each. The inclusive slice passed every check.
+The non-inclusive one failed in global routing: 2,286 nets had to cross the
+channel between the data bank macros and the fill buffer's macros at the die
+edge, where the router counted 1,753 tracks, and 2.2% of the die asked for
+more than detailed routing can fill (up to 145%). Its core utilization was
+then lowered to 40%, and ``make pnr PNR_BUILD=noninc`` passed every check.
+Both runs shared the machine with the regression and the coverage run (load
+average 11 to 19 on eight cores).
 
 ====================================  ==================  =====================
 Figure                                Inclusive           Non-inclusive
 ====================================  ==================  =====================
-Cells after layout                    202,625             274,139
+Core utilization                      45%                 40%
+Cells after layout                    199,492             270,436
 Macros                                40                  40
-Cell area (um\ :sup:`2`)              43,942              53,663
+Cell area (um\ :sup:`2`)              43,587              53,066
 Setup at WC: WNS, TNS (ps)            0, 0                0, 0
-Setup at WC: worst slack (ps)         +88.6               +79.0
-Hold at WC: worst slack (ps)          +14.3               +34.5
-Setup at BC: worst slack (ps)         +879.0              +847.8
-Hold at BC: worst slack (ps)          +2.9                +15.0
-Signal nets                           206,527             278,051
+Setup at WC: worst slack (ps)         +213.1              +26.9
+Hold at WC: worst slack (ps)          +16.5               +18.2
+Setup at BC: worst slack (ps)         +944.4              +822.2
+Hold at BC: worst slack (ps)          +19.3               +7.6
+Signal nets                           203,392             274,350
 Unrouted nets                         0                   0
 Design rule violations                0                   0
 Equivalence, routed netlist and RTL   Equivalent          Equivalent
 Reset from X, synthesized netlist     Outputs known       Outputs known
 Reset from X, routed netlist          Outputs known       Outputs known
-Run time of ``make pnr``              80 minutes          73 minutes
+Run time of ``make pnr``              44 minutes          75 minutes
 ====================================  ==================  =====================
 
-Both builds pass every check. The inclusive setup slack fell from +135.1 ps
-on the release RTL to +88.6 ps, and the non-inclusive one rose from +66.7
-ps to +79.0 ps. In both builds the worst endpoint at the start of timing
-repair was ``s2_allowed_reg`` of the tag lookup stage, at about -560 ps,
-and repair closed it. The run
-times are long because the machine was shared.
+The inclusive setup slack rose from +88.6 ps on the RTL before the two-cycle
+pass arbitration to +213.1 ps, and the non-inclusive one fell from +79.0 ps
+to +26.9 ps on its larger core.
 
 Hold was the larger repair, with the hold buffers of the table above nearly
 all on input paths. The port delays count from the clock at the pin, while

@@ -190,7 +190,7 @@ runs each step.
 | Flops per slice | under 8,000 | 7,545 inclusive, 7,889 non-inclusive on the RTL before the merged completion register; a run on this RTL stopped after its first job counted 7,544 inclusive | `make synth` |
 | Full design at 2.5 ns, slow corner, before buffering | no negative slack | worst slack -568.8 ps inclusive, -573.1 ps non-inclusive (missed), on the RTL before the merged completion register | `make synth` |
 | Full design at 2.5 ns, slow corner, after fan-out repair | no negative slack | worst slack -342.4 ps inclusive, -334.3 ps non-inclusive (missed), on the RTL before the merged completion register | `make synth` |
-| One slice at `SET_W = 5`, 2.5 ns, WC and BC corners | no negative slack | not run on this RTL; on the earlier RTL, inclusive: setup +88.6 ps WC, hold +2.9 ps BC worst; non-inclusive: setup +79.0 ps WC, hold +15.0 ps BC worst; both routed with no DRC violation, proved equal to the RTL and leaving reset with every control output known | `make pnr-all` (doc/layout.rst) |
+| One slice at `SET_W = 5`, 2.5 ns, WC and BC corners | no negative slack | inclusive (45% core utilization): setup +213.1 ps WC, hold +16.5 ps WC worst; non-inclusive: failed global routing at 45% in `make pnr-all`, then at 40% setup +26.9 ps WC, hold +7.6 ps BC worst; both routed with no DRC violation, proved equal to the RTL and leaving reset with every control output known | `make pnr-all`, `make pnr PNR_BUILD=noninc` (doc/layout.rst) |
 | Top-level tests on a synthesized netlist of the top at `SET_W = 5` | pass | t_smoke, t_hit_latency (16 cycles) and one t_random_shared seed pass in both builds | `make gate-test` (doc/layout.rst) |
 
 ## Known issues
