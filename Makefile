@@ -220,7 +220,7 @@ mutants: dv/mutants/mutants.tsv
 		--build-dir $(BUILD_DIR)/mutants --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
 
 # Two of its builds at once take about 11 GB (doc/coverage.rst)
-COVERAGE_JOBS ?= 4
+COVERAGE_JOBS ?= $(shell nproc)
 
 coverage:
 	python3 dv/coverage.py --build-dir $(BUILD_DIR)/cov --jobs $(COVERAGE_JOBS)

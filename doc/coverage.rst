@@ -39,12 +39,14 @@ The two ``tb_top`` builds start first and share the jobs, once 6.5 GiB per
 build is available, because each peaks at about 5 GB. The unit benches are
 built and run beside them, one job each. The script waits for that
 memory for up to the build time-out and prints what is available every
-minute. The top-level tests then use all the jobs. Use ``--jobs 3`` or
-``--jobs 4`` on a shared machine.
+minute. The top-level tests then use all the jobs. ``make coverage`` gives
+the script every core (``COVERAGE_JOBS``), and it needs the machine to
+itself: on eight cores shared with a layout run and the regression, with
+four jobs, neither ``tb_top`` build finished within 90 minutes.
 
 The run fails, with one ``FAIL`` line per reason, when:
 
-- a build fails or times out (90 minutes), or a test fails or times out
+- a build fails or times out (150 minutes), or a test fails or times out
   (40 minutes), because its data is then lost;
 - the memory for the ``tb_top`` builds never comes free within the build
   time-out;
@@ -88,6 +90,18 @@ include, so it is counted and excluded there.
 
 Results
 -------
+
+On the RTL of this release, ``make coverage`` ran once, with four jobs on a
+machine shared with ``make pnr`` and ``make regress``, and failed: both
+``tb_top`` builds reached the 90-minute build time-out of that run while
+their C++ was still being compiled. Its 13 unit benches built and passed.
+Three earlier starts on the same RTL were stopped when a unit bench failed
+in Verilator only, and the testbench was fixed each time: the tag arbiter
+checker's class grant, a wire inside a generate loop, is sampled by
+Verilator's ``$past`` from its first copy only; the tracker bench's reach
+check of a cancel meeting a give-back depends on the random streams; and
+the alignment bench waited on an automatic counter of forked lanes. The
+figures below are those of the earlier RTL.
 
 ``make coverage`` was last run on the RTL before the action tables' shared
 decode unit and the two waiting-order fixes, in parts, because its two

@@ -212,7 +212,7 @@ def main():
                         help="C++ optimization of the test benches")
     parser.add_argument("--groups", type=int, default=48,
                         help="output groups of the C++ of each testbench")
-    parser.add_argument("--build-timeout", type=int, default=5400)
+    parser.add_argument("--build-timeout", type=int, default=9000)
     parser.add_argument("--top-memory", type=float, default=6.5,
                         help="GiB that must be free per tb_top build before the builds start")
     parser.add_argument("--timeout", type=int, default=2400, help="seconds per run")

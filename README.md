@@ -183,8 +183,8 @@ runs each step.
 | Random regression, three tests, 50 seeds of 100,000 cycles in each build | every run passes | 300 of 300 runs pass (seeds 1001 to 1050), 152 minutes on four jobs; the round-robin checker's wait check for late-pointer arbiters was added after these runs | `make regress` |
 | Proofs | every task decides and passes | 37 of 37 pass | `make formal` |
 | Protocol, credit and pipeline models | every run passes | 10 of 10 runs pass | `make model` |
-| Line and branch coverage of each RTL file | 90% | not run on this RTL; on the earlier RTL every file with points at 90% or more, 99.6% of lines and 99.8% of branches in all, lowest hyl_filter_actions with 97.6% and 97.5% (run in parts, see known issues) | `make coverage` (doc/coverage.rst) |
-| Cover points of the test plan | every point hit | not run on this RTL; 46 of 46 on the earlier RTL | `make coverage` (doc/coverage.rst) |
+| Line and branch coverage of each RTL file | 90% | not measured on this RTL: the run failed on its build time-out (see known issues); on an earlier RTL, run in parts, every file with points at 90% or more, 99.6% of lines and 99.8% of branches in all | `make coverage` (doc/coverage.rst) |
+| Cover points of the test plan | every point hit | not measured on this RTL (see known issues); 46 of 46 on an earlier RTL | `make coverage` (doc/coverage.rst) |
 | Metadata per LLC line, inclusive | 56 bits | 45 bits | by construction (doc/design.rst) |
 | Metadata per filter entry, non-inclusive | 44 bits | 42 bits | by construction (doc/design.rst) |
 | Flops per slice | under 8,000 | 7,545 inclusive, 7,889 non-inclusive on the RTL before the merged completion register; a run on this RTL stopped after its first job counted 7,544 inclusive | `make synth` |
@@ -252,45 +252,29 @@ listed with its reason.
   RTL the longest task of `make formal` took 161 s (the fabric's upstream
   data) in a run beside the test command, and at a load near 60 five tasks
   have hit the 600 s limit.
-- `make pnr`, `make coverage` and `make regress` have not been run on this
-  RTL. Their rows give the figures of the RTL before the shared decode unit
-  of the action tables, the waiting-order fixes and the timing changes (the
-  two-cycle pass arbitration, the registered retirement pick, the
-  round-robin senders, the registered memory read completion, the single
-  candidate mask, the held pass that writes nothing, and the fill whose first
-  beat waits for its commit). These change the tag pipeline, the tracker, the
-  memory handler, the data buffer and the read-data match on purpose, so the
-  three targets must run again before their figures can stand for this RTL.
-  The tests added since then (t_corner_*, t_crossed_evictions,
-  t_io_ecc_uncorr, t_maint_ecc_uncorr, t_maint_events,
-  t_order_snpq_set_leave, t_order_set_rejoin, t_one_tag_bank,
-  t_mask_lock_align, t_retire_reuse, t_maint_flush_ackstorm, t_held_writes,
-  t_filter_io_read_dropped, t_reach_held_way, tb_tracker_align and
-  tb_tracker_send) are in no coverage or regression figure, and they have not
-  been built in Verilator, which the coverage run uses.
-- `make coverage` was run on the earlier RTL in parts rather than as one
-  command, because each of its two top-level Verilator builds takes most of
-  an hour. The two builds were made with the script's own Verilator
-  command, with one added option that changed nothing in its output's
-  layout, and its compile rule, the script ran the unit tests and then the
-  tests of each build on them, and its report merged the data
-  (doc/coverage.rst, Results). Those builds held the testbench from before
-  the last two rounds of tests, and 203 runs passed in Verilator. Three
-  pieces of hyl_filter_actions (non-inclusive build) were never reached: a
-  maintenance pass that is not its line's head, an Upgrade that the filter
-  answers with Comp on the owned-entry path, and a park of an entry that
-  holds an LLC way. t_corner_maint_wait, t_corner_upgrade_wait and
-  t_corner_filter_wait were written from the specification for these
-  meetings and pass, but a probe in a copy of the RTL showed that none of
-  the three pieces is reached by them or by t_cover_noninc. On this RTL
-  t_reach_held_way reaches the third piece (eight times a run, an I/O write
-  whose I/O mask moved while it held its way), as a probe in a copy of the
-  RTL showed. The other two cannot be reached, by reading the RTL: every
-  request and maintenance entry joins its line's list when it is allocated,
-  so a request pass is always its line's head, and an Upgrade that is
-  answered with Comp never comes back to decide or to a fill pass with a
-  filter state. Both pieces are still in the RTL, where they should be
-  removed, and the design description does not yet say why they are dead.
+- `make coverage` gave no figure on this RTL. Its one run failed because
+  both top-level Verilator builds hit the script's 90-minute build time-out
+  on a machine shared with the layout run and the regression, after three
+  earlier starts had been stopped for testbench code that the coverage
+  simulator handled differently (fixed: the arbiter checker's class grants,
+  the tracker bench's cancel meeting, the alignment bench's fork, and two
+  stale exclusions). In that run the 13 unit benches built and passed in the
+  coverage simulator. The script now takes every core by default, and its
+  build time-out is 150 minutes. The coverage rows give the figures of an
+  earlier RTL, which were taken in parts.
+- Of the three pieces of the non-inclusive action table that the earlier
+  coverage run never reached, the maintenance pass that is not its line's
+  head was dead, because request and maintenance entries join their line's
+  list when they are allocated and pass only at its head, and the head test
+  is gone from both action tables (design description, "Tracker"). The park
+  of an entry that holds an LLC way is reached by t_reach_held_way. For the
+  third, a probe in a copy of the RTL counted every branch of the table's
+  decision block over the whole non-inclusive test list: the Upgrade
+  answered with Comp and grant E after its own snoops is reached by many
+  tests (t_backinv_upgrade, t_io_read and t_random_shared among them), and
+  the only branch that no test reached, a maintenance pass whose line is
+  locked as a victim, is now reached by t_maint_victim_lock (32 times a
+  run). These are the probe's counts, not line coverage.
 - Models: the message model runs the I/O bridge and maintenance only with
   two cores, each in a run of its own, and checks one clean or flush
   transaction on the line rather than the walk. The credit model has two
