@@ -47,11 +47,12 @@ the presence of private copies.
 
 Every figure in the results table names the make target that measured it.
 `make lint`, `make test`, `make elab`, `make mutants`, `make formal-quick`,
-`make formal`, `make model`, `make synth` and `make gate-test` were run on
-this RTL. `make pnr`, `make coverage` and `make regress` were not, and their
-rows still give the figures of an earlier RTL. The full design does not yet
-meet the 2.5 ns clock in synthesis. These and the other open points are
-listed with their reasons under Known issues.
+`make regress`, `make pnr-all`, `make gate-test`, `make formal` and
+`make model` were run on this RTL. `make coverage` ran and failed on its
+build time-out, and `make synth` was last run on the RTL before the final
+two changes, so their rows give earlier figures. The full design does not
+meet the 2.5 ns clock in synthesis, and two order tests fail. These and the
+other open points are listed with their reasons under Known issues.
 
 ## Features
 
@@ -182,7 +183,7 @@ runs each step.
 | One-line range flush under traffic, from the start write to the interrupt, memory latency fixed at 40 cycles | none set | 73 inclusive, 74 non-inclusive | `make test` (t_maint_range_addr) |
 | Random regression, three tests, 50 seeds of 100,000 cycles in each build | every run passes | 300 of 300 runs pass (seeds 1001 to 1050), 152 minutes on four jobs; the round-robin checker's wait check for late-pointer arbiters was added after these runs | `make regress` |
 | Proofs | every task decides and passes | 37 of 37 pass | `make formal` |
-| Protocol, credit and pipeline models | every run passes | 10 of 10 runs pass | `make model` |
+| Protocol, credit and pipeline models | every run passes | 11 of 11 runs pass | `make model` |
 | Line and branch coverage of each RTL file | 90% | not measured on this RTL: the run failed on its build time-out (see known issues); on an earlier RTL, run in parts, every file with points at 90% or more, 99.6% of lines and 99.8% of branches in all | `make coverage` (doc/coverage.rst) |
 | Cover points of the test plan | every point hit | not measured on this RTL (see known issues); 46 of 46 on an earlier RTL | `make coverage` (doc/coverage.rst) |
 | Metadata per LLC line, inclusive | 56 bits | 45 bits | by construction (doc/design.rst) |
