@@ -182,7 +182,7 @@ runs each step.
 | Whole-cache flush under saturating core and I/O traffic, cycles | the specification's walk bound (17.3 M inclusive, 30.8 M non-inclusive in the test) | 68,638 inclusive, 120,438 non-inclusive | `make test` (t_maint_flush_saturated) |
 | One-line range flush under traffic, from the start write to the interrupt, memory latency fixed at 40 cycles | none set | 73 inclusive, 74 non-inclusive | `make test` (t_maint_range_addr) |
 | Random regression, three tests, 50 seeds of 100,000 cycles in each build | every run passes | 300 of 300 runs pass (seeds 1001 to 1050), 152 minutes on four jobs; the round-robin checker's wait check for late-pointer arbiters was added after these runs | `make regress` |
-| Proofs | every task decides and passes | 37 of 37 pass | `make formal` |
+| Proofs | every task decides and passes | 36 of 37 passed in one run at a load average of 17 to 19, where hyl_io_read@order hit the 600 s limit; run alone it hit the limit again at a load near 15 and then passed in 138.8 s on a quiet machine | `make formal`, `make formal FORMAL_TASKS=hyl_io_read@order` |
 | Protocol, credit and pipeline models | every run passes | 11 of 11 runs pass | `make model` |
 | Line and branch coverage of each RTL file | 90% | not measured on this RTL: the run failed on its build time-out (see known issues); on an earlier RTL, run in parts, every file with points at 90% or more, 99.6% of lines and 99.8% of branches in all | `make coverage` (doc/coverage.rst) |
 | Cover points of the test plan | every point hit | not measured on this RTL (see known issues); 46 of 46 on an earlier RTL | `make coverage` (doc/coverage.rst) |
@@ -249,10 +249,12 @@ listed with its reason.
   first three were added as new rows (M093, M099 and M103), and tests kill
   them.
 - `make formal` as a whole is not in CI. `make formal-quick` in CI runs the
-  28 tasks that decide in seconds, three mutant proofs among them. On this
-  RTL the longest task of `make formal` took 161 s (the fabric's upstream
-  data) in a run beside the test command, and at a load near 60 five tasks
-  have hit the 600 s limit.
+  28 tasks that decide in seconds, three mutant proofs among them. The
+  600 s limit of a task is wall time, so a loaded machine can fail a proof
+  that decides in a few minutes: on this RTL hyl_io_read@order used about
+  160 s of processor time in each of two runs at load averages of 15 to 19
+  and hit the limit both times, and it passed in 138.8 s on a quiet
+  machine. The fabric's upstream data took 428 s in the loaded run.
 - `make coverage` gave no figure on this RTL. Its one run failed because
   both top-level Verilator builds hit the script's 90-minute build time-out
   on a machine shared with the layout run and the regression, after three
