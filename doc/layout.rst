@@ -170,21 +170,23 @@ a define that only this target gives. Product synthesis never sees it. The
 testbench's wait for the end of initialization follows its ``SET_W``
 parameter, which the target sets to the netlist's 32 sets.
 
-``make gate-test`` on the current RTL gave these results, on an otherwise
-idle machine:
+``make gate-test`` on this RTL gave these results, on a machine shared with
+the coverage run and the layout run (times are wall time):
 
 ================================  =====================  ======================
 Figure                            Inclusive              Non-inclusive
 ================================  =====================  ======================
-Cells of the top after synthesis  1,436,397              1,931,611
-Flops of the top                  313,362                423,148
-Synthesis CPU time                352 s                  477 s
-``t_smoke`` (seed 1)              passed, 8 s            passed, 14 s
-``t_hit_latency`` (seed 1)        passed, 18 s, 16       passed, 25 s, 16
+Cells of the top after synthesis  1,437,001              1,929,885
+Flops of the top                  313,356                423,140
+``t_smoke`` (seed 1)              passed, 44 s           passed, 16 s
+``t_hit_latency`` (seed 1)        passed, 34 s, 16       passed, 32 s, 16
                                   cycles                 cycles
-``t_random_shared``               seed 21: passed, 42 s  seed 22: passed, 54 s
+``t_random_shared``               seed 21: passed, 107   seed 22: passed, 74 s
+                                  s
 Commits checked by the model      1,573                  1,606
 ================================  =====================  ======================
+
+The whole target took 33 minutes.
 
 The target is outside CI, because its two builds take about 17 minutes on a
 loaded machine, against the ten minutes that CI aims at in all.
