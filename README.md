@@ -355,7 +355,7 @@ listed with its reason.
 - The read-data match's arbiters move their pointers a cycle after the
   grant. Their wait is checked in simulation only, where a requester that
   stays up must not be passed over twice by the same requester
-  (`a_deferred_passed_once`), because the arbiter's proof covers the
+  (a_deferred_passed_once), because the arbiter's proof covers the
   immediate pointer alone. A top-diagonal grant is its arbiter's only
   request and so ends every wait. In tb_fabric the longest wait was four
   taken grants at a grant arbiter (bound 7) and six at an accept arbiter
