@@ -146,10 +146,12 @@ folder after every run. Each build and run has a wall-clock limit of
 30 minutes, far above the longest test, and a hang is caught first by the
 testbench's cycle watchdog.
 
-On this RTL the test command, run as the CI script runs it on a clean clone,
-passed in 27.2 minutes on a free machine with all eight cores: lint, the 248
-tests (none expected to fail), elab, the 102 mutant rows (96 killed, the five
-proved rows and the waived M039 survived) and formal-quick (28 of 28).
+On this RTL the test command, run as the CI script runs it on a clean clone
+with an empty home folder, passed in 36.3 minutes on a free machine with all
+eight cores: lint, the 257 tests (253 passed and the four runs of the two
+order tests under Known issues failed as expected), elab, the 102 mutant
+rows (97 killed, the five proved rows survived) and formal-quick (28 of 28).
+That is over the 30 minutes the command aims at (see Known issues).
 
 Outside CI, `make regress` runs every random test on 50 seeds of 100,000
 cycles in both builds, `make model` runs the Murphi models (it needs the
@@ -343,6 +345,14 @@ listed with its reason.
   ends with the holder's CompAck. tb_tracker_align_noninc, whose bench holds
   CompAcks back on purpose, showed it once (a ReadUnique that waited for
   the release of the held entries).
+- The test command took 36.3 minutes on a clean clone with all eight cores
+  free, over its aim of 30. The tests that were in the suite before this
+  release ran about a third longer in that run than in the previous
+  measurement on this kind of machine (222 against 166 minutes of run time
+  in all), and about ten minutes of run time came with the new tests. The
+  cause of the slower runs was not found. The round-robin checker's new
+  wait check was ruled out on one test (t_stream_dirty, 13.1 s with it and
+  12.9 s without, run alone).
 - The whole-cache flush and threshold tests run one to five minutes each,
   because a walk by sets makes 16,384 or 28,672 visits a slice. The bound
   checkers take 40 to 50% of the simulator's user time and up to about
