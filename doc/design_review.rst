@@ -1,19 +1,22 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it.
-They worked concrete cases through it and reported faults they could show.
-The first twelve rows come from that review, the next five from a second
-one, and rows 18 to 21 from the review of the closure changes (a parallel
-memory read beside a filter victim's back-invalidation, range walks by
-address, a guaranteed scan share and the timing rule at unit crossings).
-Rows 46 to 50 come from the review of the timing changes (pass arbitration
-in two cycles, a registered I/O and maintenance retirement pick, the memory
-read completion registered at the slice input and a registered replacement
-mask). The other rows from 22 on are faults that tests, runs and proofs found
-in the design itself, and gaps in its verification. A test named here is a ``make test`` case. Model runs
-are ``make model`` runs, and the superseded rule that each one replays is
-listed in the models document.
+Each row is a fault in the architecture plan (Hauyne LLC architecture) or in
+the design, with its fix and the tests, models or proofs that show it. Rows 1
+to 12 were found before design work by working concrete cases through the
+plan, and rows 13 to 17 in a second pass over it. Rows 18 to 21 come from the
+closure changes (a parallel memory read beside a filter victim's
+back-invalidation, range walks by address, a guaranteed scan share and the
+timing rule at unit crossings), and rows 46 to 50 from the timing changes
+(pass arbitration in two cycles, a registered I/O and maintenance retirement
+pick, the memory read completion registered at the slice input and a
+registered replacement mask). The other rows from 22 on are faults that
+tests, runs and proofs found in the design itself, and gaps in its
+verification.
+
+A test named here is a ``make test`` case. Model runs are ``make model``
+runs, and the superseded rule that each one replays is listed in "Protocol
+and pipeline models".
 
 .. list-table::
    :header-rows: 1
@@ -145,8 +148,8 @@ listed in the models document.
        eviction.
      - ``t_random_private``, ``t_random_shared`` with the L2 models obeying
        the rule, and the credit model (``OLD_READ_DATA_WAITS_FOR_EVICTION``,
-       two lines and two cores). The message model has one line and no credits, so it does not
-       cover this case.
+       two lines and two cores). The message model has one line and no
+       credits, so it does not cover this case.
    * - 15
      - A partial I/O write whose line read fails merges into error data and
        commits it as good.
@@ -230,8 +233,9 @@ listed in the models document.
        path. The busy flags still miss by 140.7 ps in a fabric run with the
        request at its measured arrival. Registering the grant needs the
        tracker to hold its request a cycle longer and costs one hit-path
-       cycle (16 of 18), and was not done.
-     - ``make synth``, ``t_hit_latency`` (15 cycles)
+       cycle, and was not done.
+     - ``make synth``, ``t_hit_latency`` (15 cycles at this change, 16
+       since the two-cycle pass arbitration)
    * - 22
      - The memory read response crossed from the memory port's R queue into
        the slice with no register and ran through a 60-load net and the
@@ -247,7 +251,7 @@ listed in the models document.
        tracker logic (-368 ps in a non-inclusive slice run), although the
        fabric already drives that input from a register.
      - timing
-     - None yet (README, known issues).
+     - None yet. It is listed under Known issues in the release notes.
      - ``make synth``
    * - 24
      - A range clean or flush of one line visits every set and way of every
@@ -385,7 +389,8 @@ listed in the models document.
      - ``make coverage`` (on the RTL before the changes of rows 42 and
        45, run in parts: every file at 90% or more of its lines and
        branches, 46 of 46 cover points, three pieces of
-       ``hyl_filter_actions`` unreached, README known issues)
+       ``hyl_filter_actions`` unreached, as the release notes' Known issues
+       give them)
    * - 39
      - The random regression had not been run on the final RTL.
      - check that cannot run
@@ -407,16 +412,17 @@ listed in the models document.
        wait state looked up in decide, per-requester blocked bits registered
        a cycle ahead, the grant fields as OR trees, the walker's scan grant
        registered, and the match's grant registered with the slice's idle
-       stage removed, so the hit path stays at 15 cycles. The clock is
-       still missed (-362.2 and -357.1 ps after repair on the current
-       RTL), now in the 40-way arbitration and the tracker's retirement
-       pick, and is listed in the known issues.
+       stage removed, so the hit path stayed at 15 cycles. The clock was
+       still missed after this change (-362.2 and -357.1 ps after repair),
+       then in the 40-way arbitration and the tracker's retirement pick.
+       The release RTL's figures are in the release notes' results table,
+       and the paths that still miss are under Known issues.
      - ``make synth``; bound assertions on the counters, the set count, the
        decide-stage lookups and the blocked bits; ``t_set_storm``,
        ``t_same_set_arrivals``, ``t_queue_exhaust``, ``t_ddat_hotspot``,
        ``t_ddat_fanout``, ``t_ddat_mixed``, ``t_ddat_latency``,
-       ``tb_fabric``; ``make -C formal hyl_fabric_match@safety``,
-       ``@progress`` and ``@reach``
+       ``tb_fabric``; the ``make formal`` tasks
+       ``hyl_fabric_match@safety``, ``@progress`` and ``@reach``
    * - 41
      - With one core fed by every slice, a slice sends its lines for that
        core lowest tracker entry first, and one line waited 1,245 cycles
@@ -469,7 +475,8 @@ listed in the models document.
        of the wait, two credits in the next cycle, counting returns and the
        credits of a line taken in this cycle. An agent with eight credits
        that returns each in the cycle after its beat meets it.
-     - ``make -C formal hyl_fabric_match@progress``, ``tb_fabric``
+     - ``make formal FORMAL_TASKS=hyl_fabric_match@progress``,
+       ``tb_fabric``
    * - 45
      - A reading of the RTL before release found rows that both action
        tables repeated (the requester and presence decode, the choice of the
