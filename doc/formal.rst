@@ -75,7 +75,7 @@ Properties
 ----------
 
 The simulation twin of a property is a concurrent assertion in a bound
-checker under ``dv/checkers/``. Where the designers' checker already held
+checker under ``dv/checkers/``. Where the unit's own checker already held
 it, it is named below, and the others are in the ``*_fv_chk.sv`` checkers.
 Every checker named here is in the top-level testbench's file list, so its
 assertions run in every top-level test of both builds (the snoop filter's in
@@ -255,14 +255,20 @@ The bound checkers check the same promises in simulation where they can
 Results
 -------
 
-On the release RTL ``make formal`` ran all 37 tasks, two at a time beside a
-synthesis run, and every one passed in 5 min 14 s in all. The longest was
-the I/O read order proof at 95.0 s. The table below comes from an earlier
-run of each task on its own.
+On the release RTL ``make formal`` ran all 37 tasks at a load average of 17
+to 19, and 36 of them passed. ``hyl_io_read@order`` hit its 600 s limit
+after about 160 s of processor time, because the limit is wall time, and the
+fabric's upstream data class took 428 s. Run alone with ``make formal
+FORMAL_TASKS=hyl_io_read@order``, the task hit the limit again at a load
+near 15 and then passed in 138.8 s on a quiet machine. On the RTL before the
+last two changes of the release (the shared memory read completion register
+and the head test on request passes), all 37 had passed in 5 min 14 s, two at
+a time beside a synthesis run, with the I/O read order proof the longest at
+95.0 s.
 
-We ran every task on its own, one task at a time, with ``report.sh`` as the
-make runs it, on the current RTL. An ``smtbmc`` prove task runs its
-base case and its induction side by side, so no more than two solvers ran at
+The table below comes from an earlier run of each task on its own, one task
+at a time, with ``report.sh`` as the make runs it. An ``smtbmc`` prove task
+runs its base case and its induction side by side, so no more than two solvers ran at
 once. Other work kept the machine's load average between 12 and 70 on eight
 cores during the run. Every task decided within its limit and passed, in
 15 min 8 s in all. The memory handler's two tasks were run separately, as
@@ -270,8 +276,8 @@ said below.
 
 The I/O read and snoop filter tasks had stopped elaborating when the SRAM
 wrappers began to include the shared macro table, because their ``.sby``
-files did not copy it. They carry it now. The longest task is the fabric's
-response class at 169.1 s, under a third of its limit.
+files did not copy it. They carry it now. The longest task of that run was
+the fabric's response class at 169.1 s, under a third of its limit.
 
 The memory handler's two tasks were run again on their own, after the
 handler's read offer moved to a flop and its harness began to drive the
@@ -291,7 +297,8 @@ fabric, the read-data bound, both memory handler tasks and the cheap covers)
 and three of the mutant proofs (M021, M027 and M038). After the coherence
 engine's proof was added, one run with the default two jobs passed all 28 in
 2 min 51 s, make's own start included, while other work kept the load
-average near 41 on eight cores. It is meant for CI, and the whole set for
+average near 41 on eight cores. On the release RTL it passed 28 of 28 as part
+of the test command. It is meant for CI, and the whole set for
 runs outside it. The cover tasks show reachability within the depth given.
 
 ==================  ============  =============================  ===============  ================  =======  =======  =====
@@ -337,8 +344,8 @@ Read-data progress
 
 The specification lets a ready line wait at most 2 x NA = 18 cycles for the
 match to grant it. The grant is registered and accepted in the next cycle, so
-the go comes at most 20 cycles after the first cycle of the request. The progress task proves that bound for one slice and one
-destination, both picked freely by the solver and held for the whole run,
+the go comes at most 20 cycles after the first cycle of the request. The
+progress task proves that bound for one slice and one destination, both picked freely by the solver and held for the whole run,
 so it covers all 72 pairs. Every slice keeps each request until it is
 matched, as the tracker does. Credits for every destination may come back
 at any cycle, early ones included, as long as the match never holds more
@@ -349,8 +356,8 @@ bound is stated for a destination that has its credits.
 We chose to keep that condition and make every agent meet it, rather than
 prove a bound without it, because no bound can hold for a destination that
 never returns its credits. Cores must offer eight data credits and return
-each in the cycle after its beat, as the interface specification's section
-on channels and credits says. The I/O bridge does the same, with eight data
+each in the cycle after its beat, as "Channels and credits" in the Hauyne
+LLC interface specification says. The I/O bridge does the same, with eight data
 credits that it returns in the cycle after each beat. Its bound checker
 asserts its depth (``hyl_io_bridge_chk.a_ddat_credit``), and
 ``hyl_fabric_bridge_fv_chk.a_bridge_keeps_credits`` asserts in every
