@@ -13,9 +13,10 @@ Message model
 
 ``model/hyl_protocol.m`` holds three L2 caches and one home slice, all
 working on one line, and the I/O bridge or the maintenance walker in runs of
-their own. The constant ``INCLUSIVE`` selects the build. Each message class has its own channel per agent (request, response, snoop
-response, snoop, downstream response, read data, and the bridge's request,
-commit and response channels). Every channel slot is asserted empty before a
+their own. The constant ``INCLUSIVE`` selects the build. Each message class
+has its own channel per agent (request, response, snoop response, snoop,
+downstream response, read data, and the bridge's request, commit and response
+channels). Every channel slot is asserted empty before a
 send, which also shows that one line never needs more than one message per
 class and agent in flight.
 
@@ -380,7 +381,7 @@ case in ``dv/tests/cases``.
      - An L2 reserves its reply buffer before it requests, takes read data
        without waiting for an eviction, and sends CompAck at once.
      - ``t_crossed_evictions``
-   * - ``OLD_IOREADY_WITHOUT_ERROR`` (both builds)
+   * - ``OLD_IOREADY_WITHOUT_ERROR`` (inclusive)
      - A partial I/O write misses, its memory read fails, and the line comes
        back without an error flag. The bridge merges and commits garbage.
      - The current line carries ``err``. The bridge sends IoCancel, no data is
@@ -415,7 +416,8 @@ ReadUnique, so the Upgrade row keeps it.
 Decisions
 ---------
 
-These rules were not fixed by the plan and are taken by the models. The
+These rules were not fixed by the architecture plan (Hauyne LLC
+architecture) and are taken by the models. The
 specification states them.
 
 - The requester's own bit is dropped from presence for every request except
@@ -469,8 +471,8 @@ I/O read, ECC errors, memory write errors, and more than one I/O operation
 at a time. The I/O bridge and the maintenance walker are never in one run,
 and the runs that have them have two cores. With the I/O bridge and three
 cores, the non-inclusive run took 281 s on the shared machine even without
-the parallel memory read, which left no room. The walk of a maintenance operation is left out, and a clean or flush
-is one transaction on the line.
+the parallel memory read, which left no room. The walk of a maintenance
+operation is left out, and a clean or flush is one transaction on the line.
 
 The credit model leaves out data values, the F state, Upgrade, the I/O
 bridge, maintenance, memory read errors and the LLC contents. Each channel
