@@ -7,7 +7,7 @@ simulator used by ``make test`` counts none. ``make coverage`` runs
 builds with ``--coverage-line`` (which counts ``if``, ``else``, ``case`` and
 ``?:`` arms as branch points) and ``--coverage-user`` (the cover statements
 of ``dv/tb/hyl_cover.sv``). It then runs every unit test and every test of
-``dv/tests/tests.list`` that the README does not list under Known issues,
+``dv/tests/tests.list`` that the release notes do not list under Known issues,
 exactly as listed, merges the data with ``verilator_coverage`` and writes
 annotated sources to ``build/cov/annotated``.
 

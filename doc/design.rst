@@ -122,7 +122,7 @@ retirement. The tracker reads that through one mux at the pick's index, and
 the entry checks its own want again. The next pick always leaves out the
 entry that the pick holds now, and an entry that has retired wants nothing in
 the next cycle, so a stale pick is dropped and never retires a reused entry.
-The plan also kept the index of the entry retired in the previous cycle, but
+The architecture plan also kept the index of the entry retired in the previous cycle, but
 with these two rules that register could never change the outcome, and the
 bound checker asserts the second rule instead. A held pick that loses its
 cycle to a CompAck or a slot release stays held. Once it has waited a cycle
@@ -1116,7 +1116,7 @@ The slice puts beat 0 on its data output two cycles after the cycle in which
 its go is visible and beat 1 in the cycle after that. ``hyl_fabric_ddat``
 delays each go by those two cycles and uses the delayed copy to steer both
 beats into the destination's output register, so beat 0 reaches the core
-port five cycles after its grant. By the plan's estimate, one output queue
+port five cycles after its grant. By the architecture plan's estimate, one output queue
 per slice would have held uniform traffic near 60% of the ports' bandwidth
 by head-of-line blocking, which is why the data path is matched rather than
 queued.
@@ -1680,8 +1680,8 @@ was such a register, which has since been removed from the RTL.
 Deviations from the plan
 ------------------------
 
-The architecture plan (Hauyne LLC architecture) was reviewed and fixed
-before the RTL was written. The RTL differs from it as follows.
+The RTL differs from the architecture plan (Hauyne LLC architecture) as
+follows.
 
 - The read-data match adds a rotating top-priority diagonal to the plan's
   single iSLIP iteration, because iSLIP alone does not meet the wait bound

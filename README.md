@@ -186,15 +186,15 @@ runs each step.
 | Random regression, three tests, 50 seeds of 100,000 cycles in each build | every run passes | 300 of 300 runs pass (seeds 1001 to 1050), 152 minutes on four jobs; the round-robin checker's wait check for late-pointer arbiters was added after these runs | `make regress` |
 | Proofs | every task decides and passes | 36 of 37 passed in one run at a load average of 17 to 19, where hyl_io_read@order hit the 600 s limit; run alone it hit the limit again at a load near 15 and then passed in 138.8 s on a quiet machine | `make formal`, `make formal FORMAL_TASKS=hyl_io_read@order` |
 | Protocol, credit and pipeline models | every run passes | 11 of 11 runs pass | `make model` |
-| Line and branch coverage of each RTL file | 90% | not measured on this RTL: the run failed on its build time-out (see known issues); on an earlier RTL, run in parts, every file with points at 90% or more, 99.6% of lines and 99.8% of branches in all | `make coverage` (doc/coverage.rst) |
-| Cover points of the test plan | every point hit | not measured on this RTL (see known issues); 46 of 46 on an earlier RTL | `make coverage` (doc/coverage.rst) |
-| Metadata per LLC line, inclusive | 56 bits | 45 bits | by construction (doc/design.rst) |
-| Metadata per filter entry, non-inclusive | 44 bits | 42 bits | by construction (doc/design.rst) |
+| Line and branch coverage of each RTL file | 90% | not measured on this RTL: the run failed on its build time-out (see known issues); on an earlier RTL, run in parts, every file with points at 90% or more, 99.6% of lines and 99.8% of branches in all | `make coverage` (Coverage, "Results") |
+| Cover points of the test plan | every point hit | not measured on this RTL (see known issues); 46 of 46 on an earlier RTL | `make coverage` (Coverage, "Results") |
+| Metadata per LLC line, inclusive | 56 bits | 45 bits | by construction (Hauyne LLC design, "Metadata and SRAM budget") |
+| Metadata per filter entry, non-inclusive | 44 bits | 42 bits | by construction (Hauyne LLC design, "Metadata and SRAM budget") |
 | Flops per slice | under 8,000 | 7,545 inclusive, 7,889 non-inclusive on the RTL before the merged completion register; a run on this RTL stopped after its first job counted 7,544 inclusive | `make synth` |
 | Full design at 2.5 ns, slow corner, before buffering | no negative slack | worst slack -568.8 ps inclusive, -573.1 ps non-inclusive (missed), on the RTL before the merged completion register | `make synth` |
 | Full design at 2.5 ns, slow corner, after fan-out repair | no negative slack | worst slack -342.4 ps inclusive, -334.3 ps non-inclusive (missed), on the RTL before the merged completion register | `make synth` |
-| One slice at `SET_W = 5`, 2.5 ns, WC and BC corners | no negative slack | inclusive (45% core utilization): setup +213.1 ps WC, hold +16.5 ps WC worst; non-inclusive: failed global routing at 45% in `make pnr-all`, then at 40% setup +26.9 ps WC, hold +7.6 ps BC worst; both routed with no DRC violation, proved equal to the RTL and leaving reset with every control output known | `make pnr-all`, `make pnr PNR_BUILD=noninc` (doc/layout.rst) |
-| Top-level tests on a synthesized netlist of the top at `SET_W = 5` | pass | t_smoke, t_hit_latency (16 cycles) and one t_random_shared seed pass in both builds | `make gate-test` (doc/layout.rst) |
+| One slice at `SET_W = 5`, 2.5 ns, WC and BC corners | no negative slack | inclusive (45% core utilization): setup +213.1 ps WC, hold +16.5 ps WC worst; non-inclusive: failed global routing at 45% in `make pnr-all`, then at 40% setup +26.9 ps WC, hold +7.6 ps BC worst; both routed with no DRC violation, proved equal to the RTL and leaving reset with every control output known | `make pnr-all`, `make pnr PNR_BUILD=noninc` (Hauyne LLC layout, "Results") |
+| Top-level tests on a synthesized netlist of the top at `SET_W = 5` | pass | t_smoke, t_hit_latency (16 cycles) and one t_random_shared seed pass in both builds | `make gate-test` (Hauyne LLC layout, "Gate-level test of the top") |
 
 ## Known issues
 
