@@ -120,17 +120,17 @@ last, so no search over the entries sits in front of another entry's state.
 An entry retires on the pick only while its own state still wants that
 retirement. The tracker reads that through one mux at the pick's index, and
 the entry checks its own want again. The next pick always leaves out the
-entry that the pick holds now, and an entry that has retired wants nothing in
-the next cycle, so a stale pick is dropped and never retires a reused entry.
-The architecture plan also kept the index of the entry retired in the previous cycle, but
-with these two rules that register could never change the outcome, and the
-bound checker asserts the second rule instead. A held pick that loses its
-cycle to a CompAck or a slot release stays held. Once it has waited a cycle
-it goes first in the next one, ahead of both, and the CompAck is held back in
-the slice's input register for that cycle. Each pick therefore takes at most
-two cycles, and the checker asserts that a wanting entry retires within 65
-cycles. An I/O write or a maintenance entry now retires at the earliest in
-the cycle after it starts to want to.
+entry that the pick holds now, and an entry that has retired wants nothing
+in the next cycle, so a stale pick is dropped and never retires a reused
+entry. The architecture plan also kept the index of the entry retired in the
+previous cycle, but with these two rules that register could never change
+the outcome, and the bound checker asserts the second rule instead. A held
+pick that loses its cycle to a CompAck or a slot release stays held. Once it
+has waited a cycle it goes first in the next one, ahead of both, and the
+CompAck is held back in the slice's input register for that cycle. Each pick
+therefore takes at most two cycles, and the checker asserts that a wanting
+entry retires within 65 cycles. An I/O write or a maintenance entry now
+retires at the earliest in the cycle after it starts to want to.
 
 The senders (the read-data go, completions and other responses, writeback
 sends and cancels) each pick round-robin among the requesting entries. A
