@@ -25,15 +25,15 @@ testbench module's own C++ class of ``tb_top`` and every bench's set-up
 files (the ones Verilator names ``__Slow``), which are compiled at ``-O0``
 because they take most of the build time at ``-O1`` and little of the run
 time. In a unit bench the set-up holds every coverage point in one file,
-which took over half an hour at ``-O1`` and about a minute at ``-O0``. The C reference model is compiled as C++ here. Only the RTL and the
-cover module are measured, so the testbench, the checkers and the unit
-benches are built with line coverage off (a Verilator control file written
-into the build folder). This leaves every RTL and cover point in place and
-takes the testbench's counters out of ``tb_top``. Verilator writes the C++
-and exits before ``make`` compiles it, because a build that Verilator runs
-itself keeps the front end's 2 GB of ``tb_top`` resident to the end. That
-split is how the ``tb_top`` builds of the last run were compiled
-(see Results).
+which took over half an hour at ``-O1`` and about a minute at ``-O0``. The C
+reference model is compiled as C++ here. Only the RTL and the cover module
+are measured, so the testbench, the checkers and the unit benches are built
+with line coverage off (a Verilator control file written into the build
+folder). This leaves every RTL and cover point in place and takes the
+testbench's counters out of ``tb_top``. Verilator writes the C++ and exits
+before ``make`` compiles it, because a build that Verilator runs itself
+keeps the front end's 2 GB of ``tb_top`` resident to the end. That split is
+how the ``tb_top`` builds of the last run were compiled (see Results).
 
 The two ``tb_top`` builds start first and share the jobs, once 6.5 GiB per
 build is available, because each peaks at about 5 GB. The unit benches are

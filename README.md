@@ -243,13 +243,13 @@ listed with its reason.
   external delays.
 - `make gate-test` runs without the bound checkers, whose modules are gone
   from the netlist.
-- Five mutant rows survive because they are proved equivalent. M021, M035 and M038 write the value their line already writes
-  (the drawing script no longer offers such a fault), M027 changes a reset
-  value that is rewritten before any read, and M048 reaches only a tie-off
-  of the inclusive build. Each proof is a task of `make -C formal equiv`.
-  Drawn rows stay in the table, so real faults on the lines next to the
-  first three were added as new rows (M093, M099 and M103), and tests kill
-  them.
+- Five mutant rows survive because they are proved equivalent. M021, M035
+  and M038 write the value their line already writes (the drawing script no
+  longer offers such a fault), M027 changes a reset value that is rewritten
+  before any read, and M048 reaches only a tie-off of the inclusive build.
+  Each proof is a task of `make -C formal equiv`. Drawn rows stay in the
+  table, so real faults on the lines next to the first three were added as
+  new rows (M093, M099 and M103), and tests kill them.
 - `make formal` as a whole is not in CI. `make formal-quick` in CI runs the
   28 tasks that decide in seconds, three mutant proofs among them. The
   600 s limit of a task is wall time, so a loaded machine can fail a proof
