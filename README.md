@@ -168,11 +168,11 @@ runs each step.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Unloaded read hit, request to first data beat | 18 cycles | 16 cycles, both builds | `make test` (t_hit_latency) |
+| Unloaded read hit that the LLC answers without a snoop, request to first data beat | 18 cycles | 16 cycles, both builds | `make test` (t_hit_latency) |
 | Uniform random read hits, eight cores, share of port bandwidth | 80% | 92.2%, both builds | `make test` (t_uniform_hits) |
 | Uniform hits while a whole-cache clean runs | 80% | 91.9% inclusive, 92.0% non-inclusive | `make test` (t_maint_uniform_hits) |
-| Streaming misses, clean victims, share of both memory ports | 85% | 94.0%, both builds | `make test` (t_stream_clean) |
-| Streaming misses, dirty victims | 85% | 89.9% inclusive, 85.6% non-inclusive | `make test` (t_stream_dirty) |
+| Streaming misses, clean victims, share of both memory ports, with every class mask at its reset value | 85% | 94.0%, both builds | `make test` (t_stream_clean) |
+| Streaming misses, dirty victims, with every class mask at its reset value | 85% | 89.9% inclusive, 85.6% non-inclusive | `make test` (t_stream_dirty) |
 | Uniform hits with every clean eviction noisy | 80% | 82.7%, both builds | `make test` (t_compack_class) |
 | One slice sending hits to all eight cores, lines per cycle | none set (the test fails below 0.45) | 0.500, both builds | `make test` (t_ddat_fanout) |
 | Hits at about half of the ports' bandwidth, first-beat latency | none set | mean 17.9 cycles inclusive and 18.0 non-inclusive, worst 42 and 44 | `make test` (t_ddat_latency) |
