@@ -11,12 +11,20 @@ set input_delay_min 50
 set output_delay_max 500
 set output_delay_min -50
 
+# The far registers sit on the same clock tree as the slice's own, so each
+# port delay counts from the clock at a leaf of that tree (the clock pin of
+# the netlist's first register) rather than at the clock port. The leaf's
+# arrival follows the built tree at each corner. Before the tree is built it
+# is the ideal clock, as before. Timed from the pin, every input would be
+# padded for hold by the whole insertion delay, and the padding would stay
+# in its setup path.
 create_clock -name clk -period $clock_period [get_ports clk]
+set clock_leaf [lindex [all_registers -clock_pins] 0]
 
 # Reset is synchronous and timed as data
 set data_inputs [all_inputs -no_clocks]
-set_input_delay -max $input_delay_max -clock clk $data_inputs
-set_input_delay -min $input_delay_min -clock clk $data_inputs
+set_input_delay -max $input_delay_max -clock clk -reference_pin $clock_leaf $data_inputs
+set_input_delay -min $input_delay_min -clock clk -reference_pin $clock_leaf $data_inputs
 
-set_output_delay -max $output_delay_max -clock clk [all_outputs]
-set_output_delay -min $output_delay_min -clock clk [all_outputs]
+set_output_delay -max $output_delay_max -clock clk -reference_pin $clock_leaf [all_outputs]
+set_output_delay -min $output_delay_min -clock clk -reference_pin $clock_leaf [all_outputs]

@@ -25,6 +25,26 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# Clock tree insertion delay at the registers
+foreach corner $::env(CORNERS) {
+  with_output_to_variable latency_report \
+    {report_clock_latency -clocks [get_clocks clk] -scenes $corner}
+  if {![regexp -line {^\s*(-?[0-9.]+)\s+(-?[0-9.]+)\s+latency\s*$} $latency_report -> low high]} {
+    error "no clock latency in the report of corner $corner"
+  }
+  puts $report [format "%s_clock_latency_min %.1f" $corner $low]
+  puts $report [format "%s_clock_latency_max %.1f" $corner $high]
+}
+
+# Hold buffers that repair inserted, by their instance names
+set hold_buffers 0
+foreach inst [[ord::get_db_block] getInsts] {
+  if {[string match hold* [$inst getName]]} {
+    incr hold_buffers
+  }
+}
+puts $report "hold_buffers $hold_buffers"
+
 # Nets with two or more pins and no wire
 set signal_nets 0
 set unrouted 0
