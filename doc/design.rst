@@ -1234,15 +1234,17 @@ APB register block
 ``hyl_apb_regs`` completes each access in its first access cycle. It holds
 the four class masks, the I/O mask, the insertion mode, the interrupt status
 and enable, the memory write error count, eight event counters and the ECC
-count and log of each slice. Writes that would leave a mask unusable are
-refused. An accepted mask write raises ``cfg_mask_update`` for one cycle,
-which wakes the set waiters of all slices and counts as a wake event for the
-passes in flight. Each slice drives an eight-bit event vector, which comes
-out of the slice's own logic. The counters add in two stages: the 64 event
-bits are registered as they arrive, and in the next cycle each counter adds
-how many of its eight bits are set. That is why the counts trail by two
-cycles, and why the slice's event logic and the population count never
-share a cycle.
+count and log of each slice. Every register that software can read is
+reset, the ROW and BANK fields of the ECC logs included, so an ECC_LOG reads
+zero until the first uncorrectable error. Writes that would leave a mask
+unusable are refused. An accepted mask write raises ``cfg_mask_update`` for
+one cycle, which wakes the set waiters of all slices and counts as a wake
+event for the passes in flight. Each slice drives an eight-bit event
+vector, which comes out of the slice's own logic. The counters add in two
+stages: the 64 event bits are registered as they arrive, and in the next
+cycle each counter adds how many of its eight bits are set. That is why the
+counts trail by two cycles, and why the slice's event logic and the
+population count never share a cycle.
 
 The maintenance registers drive the walkers directly. The operands stay in
 their registers for the whole operation, because every write to them is

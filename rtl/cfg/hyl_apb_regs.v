@@ -58,6 +58,8 @@ module hyl_apb_regs #(
   localparam COS = `HYL_NUM_COS;
   localparam EVT_SUM_W = 4;
   localparam COUNT_W = 16;
+  localparam ECC_BANK_W = 2;
+  localparam ECC_ROW_W = 13;
   localparam [COUNT_W-1:0] COUNT_MAX = {COUNT_W{1'b1}};
 
   // Register word offsets (byte address [11:2])
@@ -418,8 +420,8 @@ module hyl_apb_regs #(
   // uncorrectable bank and row. A new error wins over a clear of the valid bit.
   reg [COUNT_W-1:0] ecc_corrected_reg[0:SLICES-1];
   reg [COUNT_W-1:0] ecc_uncorrected_reg[0:SLICES-1];
-  reg [1:0] ecc_bank_reg[0:SLICES-1];
-  reg [12:0] ecc_row_reg[0:SLICES-1];
+  reg [ECC_BANK_W-1:0] ecc_bank_reg[0:SLICES-1];
+  reg [ECC_ROW_W-1:0] ecc_row_reg[0:SLICES-1];
   reg [SLICES-1:0] ecc_log_valid_reg;
 
   wire ecc_write = write_ok && hit_ecc;
@@ -429,6 +431,8 @@ module hyl_apb_regs #(
       for (s = 0; s < SLICES; s = s + 1) begin
         ecc_corrected_reg[s]   <= {COUNT_W{1'b0}};
         ecc_uncorrected_reg[s] <= {COUNT_W{1'b0}};
+        ecc_bank_reg[s]        <= {ECC_BANK_W{1'b0}};
+        ecc_row_reg[s]         <= {ECC_ROW_W{1'b0}};
       end
       ecc_log_valid_reg <= {SLICES{1'b0}};
     end else begin
@@ -446,18 +450,11 @@ module hyl_apb_regs #(
         end
         if (ecc_err_valid[s]) begin
           ecc_log_valid_reg[s] <= 1'b1;
+          ecc_bank_reg[s]      <= ecc_err_bank[s*ECC_BANK_W+:ECC_BANK_W];
+          ecc_row_reg[s]       <= ecc_err_row[s*ECC_ROW_W+:ECC_ROW_W];
         end else if (ecc_write && ecc_log_word && (ecc_slice == s[2:0]) && s_apb_pwdata[31]) begin
           ecc_log_valid_reg[s] <= 1'b0;
         end
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    for (s = 0; s < SLICES; s = s + 1) begin
-      if (ecc_err_valid[s]) begin
-        ecc_bank_reg[s] <= ecc_err_bank[s*2+:2];
-        ecc_row_reg[s]  <= ecc_err_row[s*13+:13];
       end
     end
   end

@@ -1,4 +1,4 @@
-// Unit test of the maintenance side of hyl_apb_regs: operands, start checks, busy, done and errors
+// Unit test of hyl_apb_regs: maintenance operands, start checks, busy, done and errors, and the ECC logs
 `include "hyl_defs.vh"
 
 module tb_apb_regs;
@@ -89,6 +89,9 @@ module apb_regs_env #(
   localparam logic [11:0] REG_END_LO = 12'h058;
   localparam logic [11:0] REG_END_HI = 12'h05C;
   localparam logic [11:0] REG_MEM_WR_ERR_COUNT = 12'h060;
+  localparam logic [11:0] REG_ECC_COUNT = 12'h100;
+  localparam logic [11:0] REG_ECC_LOG = 12'h104;
+  localparam int ECC_STRIDE = 8;
 
   localparam logic [31:0] CTRL_START = 32'h1;
   localparam logic [31:0] CTRL_FLUSH = 32'h2;
@@ -122,6 +125,13 @@ module apb_regs_env #(
   logic [`HYL_LINE_W-1:0] maint_first_line;
   logic [`HYL_LINE_W-1:0] maint_last_line;
   logic [SLICES-1:0] maint_done;
+  logic [SLICES-1:0] ecc_err_valid;
+  logic [SLICES*2-1:0] ecc_err_bank;
+  logic [SLICES*13-1:0] ecc_err_row;
+
+  // A reset of this block alone, for the ECC logs
+  logic local_rst = 1'b0;
+  wire dut_rst = rst || local_rst;
 
   hyl_apb_regs #(
       .INCLUSIVE  (INCLUSIVE),
@@ -129,7 +139,7 @@ module apb_regs_env #(
       .FILTER_WAYS(FILTER_WAYS)
   ) u_dut (
       .clk              (clk),
-      .rst              (rst),
+      .rst              (dut_rst),
       .s_apb_psel       (psel),
       .s_apb_penable    (penable),
       .s_apb_pwrite     (pwrite),
@@ -144,9 +154,9 @@ module apb_regs_env #(
       .cfg_repl_mode    (cfg_repl_mode),
       .cfg_mask_update  (cfg_mask_update),
       .evt              ('0),
-      .ecc_err_valid    ('0),
-      .ecc_err_bank     ('0),
-      .ecc_err_row      ('0),
+      .ecc_err_valid    (ecc_err_valid),
+      .ecc_err_bank     (ecc_err_bank),
+      .ecc_err_row      (ecc_err_row),
       .mem_wr_err       (mem_wr_err),
       .maint_start      (maint_start),
       .maint_flush      (maint_flush),
@@ -275,6 +285,47 @@ module apb_regs_env #(
     maint_done <= '0;
   endtask
 
+  // Both words of every slice's ECC log
+  task automatic ecc_expect_zero(input string what);
+    for (int s = 0; s < SLICES; s++) begin
+      apb_expect(REG_ECC_COUNT + 12'(ECC_STRIDE * s), 0, what);
+      apb_expect(REG_ECC_LOG + 12'(ECC_STRIDE * s), 0, what);
+    end
+  endtask
+
+  // One uncorrectable error in every slice, each with its own bank and row,
+  // then a reset of the block, after which ROW and BANK read zero again
+  task automatic ecc_logs();
+    logic [1:0] bank[SLICES];
+    logic [12:0] row[SLICES];
+    for (int s = 0; s < SLICES; s++) begin
+      bank[s] = 2'(s + 1);
+      row[s]  = 13'h1555 ^ 13'(s * 13'h0321);
+      ecc_err_bank[s*2+:2] <= bank[s];
+      ecc_err_row[s*13+:13] <= row[s];
+    end
+    ecc_err_valid <= '1;
+    @(posedge clk);
+    ecc_err_valid <= '0;
+    @(posedge clk);
+    for (int s = 0; s < SLICES; s++) begin
+      apb_expect(REG_ECC_COUNT + 12'(ECC_STRIDE * s), 32'h0001_0000, "ECC_COUNT after one error");
+      apb_expect(REG_ECC_LOG + 12'(ECC_STRIDE * s), {1'b1, 13'd0, bank[s], 3'd0, row[s]},
+                 "ECC_LOG after one error");
+    end
+
+    // VALID clears alone, ROW and BANK keep the last error
+    apb_write(REG_ECC_LOG, 32'h8000_0000);
+    apb_expect(REG_ECC_LOG, {16'd0, bank[0], 3'd0, row[0]}, "ECC_LOG after a VALID clear");
+
+    @(posedge clk);
+    local_rst <= 1'b1;
+    repeat (4) @(posedge clk);
+    local_rst <= 1'b0;
+    @(posedge clk);
+    ecc_expect_zero("ECC log after a reset");
+  endtask
+
   initial begin
     logic [`HYL_LINE_W-1:0] first_line;
     logic [`HYL_LINE_W-1:0] last_line;
@@ -285,11 +336,15 @@ module apb_regs_env #(
     starts = 0;
     mem_wr_err = '0;
     maint_done = '0;
+    ecc_err_valid = '0;
+    ecc_err_bank = '0;
+    ecc_err_row = '0;
     wait (!rst);
     @(posedge clk);
 
     // Reset values
     for (int a = REG_CTRL; a <= REG_END_HI; a += 4) apb_expect(12'(a), 0, "reset value");
+    ecc_expect_zero("ECC reset value");
 
     // Operands read back, reserved bits of the high words read zero
     apb_write(REG_SETS, 32'h0123_0045);
@@ -422,6 +477,8 @@ module apb_regs_env #(
     apb_expect(REG_STATUS, STATUS_BUSY, "stale done pulses ignored");
     finish_op(1'b0);
     apb_expect(REG_STATUS, STATUS_DONE, "second operation done");
+
+    ecc_logs();
 
     $display("%s: %0d operations", NAME, starts);
     finished = 1'b1;
