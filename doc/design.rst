@@ -753,12 +753,23 @@ port takes the write data. Its address then moves to a 24-entry
 pending-write list until the write response comes back, so a stream of dirty
 victims is limited by memory bandwidth and not by write latency.
 
-The pending list keeps line bits [15:0] only. Two lines of one slice that
-agree there are 4 MiB apart, and a false match only delays an access. A read
-waits while its line matches a sent entry (full address) or a pending write
-(partial address), and for one cycle after any send. A write waits while its
-line matches a pending write, because AXI does not order writes with
-different IDs.
+The pending list keeps a 16-bit key of each line instead of the line, and
+every read and write is compared with it by the same key. The key folds line
+bits [38:0] onto 16 bits, bit ``i`` onto bit ``i mod 16``, as
+``line[15:0] ^ line[31:16] ^ line[38:32]``. Bits [41:39] are left out
+because the slice hash fixes them for every line of the slice. Equal lines
+always have equal keys, so no hazard is missed, and a false match only
+delays an access. Two lines that share a key differ in two bits at least 16
+positions apart, so lines whose addresses differ only within 16 adjacent
+bits never match. A list of bare line bits [15:0] would not do, because a
+miss and its dirty victim share the set bits, and in a column walk whose
+rows are 4 MiB apart every line of a set also has the same bits [15:10].
+Each miss would then wait for its own victim's write response.
+
+A read waits while its line matches a sent entry (full address) or a pending
+write (key), and for one cycle after any send. A write waits while its line
+matches a pending write, because AXI does not order writes with different
+IDs.
 
 Each ``hyl_axi_mem_port`` serves four slices, slices 0 to 3 on port 0. Reads
 and writes are arbitrated round-robin across the slices into two-entry
@@ -1606,7 +1617,7 @@ Tracker               4,760      4,760          Line addresses of the 40 entries
                                                 (bits above the set index only), request
                                                 fields, the memory read queue, the
                                                 retirement pick and the senders' pointers.
-Memory handler        883        883            Pending-write list, 16 line bits for each
+Memory handler        883        883            Pending-write list, a 16-bit key for each
                                                 of 24 writes, and the line address of each
                                                 writeback entry. Every read and write is
                                                 compared with all of them at once. The

@@ -279,11 +279,15 @@ wrappers began to include the shared macro table, because their ``.sby``
 files did not copy it. They carry it now. The longest task of that run was
 the fabric's response class at 169.1 s, under a third of its limit.
 
-The memory handler's two tasks were run again on their own, after the
-handler's read offer moved to a flop and its harness began to drive the
-maintenance fence. Their lines in the table come from that run, on a
-machine where other simulations ran at the same time. The earlier harness,
-run on the RTL before that change, failed induction in 3 s on
+The memory handler's two tasks were last run on their own after the
+pending-write list began to keep a 16-bit key of each line in place of line
+bits [15:0]. Their lines in the table come from that run, on a machine where
+other simulations ran at the same time. The harness computes the key of the
+line it follows and checks that every pending write of that line holds it.
+The tasks had been run on their own once before, when the handler's read
+offer moved to a flop and the harness began to drive the maintenance fence.
+An earlier harness, run on the RTL before the read offer moved to a flop,
+failed induction in 3 s on
 ``a_read_taken_after_write``. That assertion asks the handler to refuse a
 read of a line being written, which it has taken and held in its stage
 since the read check moved behind the stage, so it was replaced by
@@ -324,8 +328,8 @@ hyl_fabric          req_cover     tracked flit behind another    smtbmc bitwuzla
 hyl_fabric_match    safety        credits, one slice, beats      smtbmc bitwuzla  unbounded, k = 1  pass     174.2 s
 hyl_fabric_match    progress      go within 20 cycles            smtbmc bitwuzla  unbounded, k = 3  pass     31.3 s   yes
 hyl_fabric_match    reach         back-to-back lines, long wait  smtbmc yices     cover, depth 20   pass     83.0 s
-hyl_mem_handler     safety        ordering, limits, fence        smtbmc bitwuzla  unbounded, k = 1  pass     33.1 s   yes
-hyl_mem_handler     reach         write behind write, 4 reads,   smtbmc yices     cover, depth 24   pass     7.4 s    yes
+hyl_mem_handler     safety        ordering, limits, fence        smtbmc bitwuzla  unbounded, k = 1  pass     35.0 s   yes
+hyl_mem_handler     reach         write behind write, 4 reads,   smtbmc yices     cover, depth 24   pass     3.6 s    yes
                                   fence waited
 hyl_io_order        e4            head is oldest of its ID       smtbmc bitwuzla  unbounded, k = 1  pass     3.9 s    yes
 hyl_io_order        e8            head is oldest of its ID       smtbmc bitwuzla  unbounded, k = 1  pass     28.8 s   yes

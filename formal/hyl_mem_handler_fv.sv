@@ -397,6 +397,10 @@ module hyl_mem_handler_fv #(
 
   localparam WB_W = `HYL_WB_W;
 
+  // The pending list's key of the symbolic line: line bits [38:0] folded onto
+  // 16 bits, bit i onto bit i mod 16
+  wire [15:0] line_key = line_reg[15:0] ^ line_reg[31:16] ^ {9'd0, line_reg[38:32]};
+
   integer p;
   integer q;
   logic [WB_W:0] sent_count;
@@ -441,19 +445,19 @@ module hyl_mem_handler_fv #(
     for (g = 0; g < PEND; g = g + 1) begin : g_pend
       always_comb begin
         if (!rst && pend_busy_reg[g] && pend_is_line_reg[g]) begin
-          h_pend_part : assert (dut.pend_part_reg[g] == line_reg[15:0]);
+          h_pend_key : assert (dut.pend_key_reg[g] == line_key);
         end
       end
     end
   endgenerate
 
-  logic head_part_pending;
+  logic head_key_pending;
 
   always_comb begin
-    head_part_pending = 1'b0;
+    head_key_pending = 1'b0;
     for (p = 0; p < PEND; p = p + 1) begin
-      if (pend_busy_reg[p] && (dut.pend_part_reg[p] == dut.head_part)) begin
-        head_part_pending = 1'b1;
+      if (pend_busy_reg[p] && (dut.pend_key_reg[p] == dut.head_key)) begin
+        head_key_pending = 1'b1;
       end
     end
   end
@@ -470,7 +474,7 @@ module hyl_mem_handler_fv #(
       h_stage_data : assert (dut.wr_stage_valid_reg == buf_rd_data_valid_reg);
       h_stage_head :
       assert (!(dut.wr_stage_valid_reg || dut.buf_rd_hold_reg) ||
-          ((order_count_reg != '0) && !head_part_pending && !(&pend_busy_reg)));
+          ((order_count_reg != '0) && !head_key_pending && !(&pend_busy_reg)));
       h_hold_no_offer : assert (!(dut.buf_rd_hold_reg && dut.wr_stage_valid_reg));
       h_hold_head : assert (!dut.buf_rd_hold_reg || (dut.buf_rd_hold_index_reg == written_entry));
       h_read_count : assert (dut.rd_count_reg == reads_out_reg + rd_done_valid_reg);

@@ -8,8 +8,8 @@
 // line is checked one cycle ahead of its offer. Sent writebacks leave in send
 // order: the data is read from the buffer and offered to the port in the next
 // cycle, and the offer is repeated until the port takes it. A written line
-// then stays in the pending-write list, by a partial address, until its
-// response returns.
+// then stays in the pending-write list, by a 16-bit key of its line, until
+// its response returns.
 module hyl_mem_handler #(
     parameter MAX_READS = `HYL_MAX_MEM_READS
 ) (
@@ -78,9 +78,19 @@ module hyl_mem_handler #(
   localparam [31:0] MAX_READS_WORD = MAX_READS;
   localparam [READ_COUNT_W-1:0] READ_LIMIT = MAX_READS_WORD[READ_COUNT_W-1:0];
 
-  // The pending list keeps line bits [15:0] only. Lines of one slice that agree
-  // there are 4 MiB apart, and a false match only delays the access.
-  localparam PART_W = 16;
+  // The pending list keeps a 16-bit key of each line, line bit i on key bit
+  // i mod 16. The top SLICE_W line bits are left out because the slice hash
+  // fixes them. A false match only delays the access.
+  localparam KEY_W = 16;
+  localparam KEY_LINE_W = `HYL_LINE_W - `HYL_SLICE_W;
+
+  function [KEY_W-1:0] line_key;
+    input [KEY_LINE_W-1:0] line;
+    begin
+      line_key = line[KEY_W-1:0] ^ line[2*KEY_W-1:KEY_W] ^
+          {{(3 * KEY_W - KEY_LINE_W) {1'b0}}, line[KEY_LINE_W-1:2*KEY_W]};
+    end
+  endfunction
 
   localparam [1:0] WB_FREE = 2'd0;
   localparam [1:0] WB_RESERVED = 2'd1;
@@ -96,7 +106,7 @@ module hyl_mem_handler #(
   // Pending-write list
   reg [PEND_ENTRIES-1:0] pend_valid_reg;
   reg [PEND_ENTRIES-1:0] pend_valid_next;
-  reg [PART_W-1:0] pend_part_reg[0:PEND_ENTRIES-1];
+  reg [KEY_W-1:0] pend_key_reg[0:PEND_ENTRIES-1];
 
   // Write offer stage
   reg wr_stage_valid_reg;
@@ -165,8 +175,9 @@ module hyl_mem_handler #(
   end
 
   wire [`HYL_LINE_W-1:0] head_line = wb_line_reg[order_head];
-  wire [PART_W-1:0] head_part = head_line[PART_W-1:0];
-  wire [PART_W-1:0] next_part = wb_line_reg[order_next][PART_W-1:0];
+  wire [KEY_W-1:0] head_key = line_key(head_line[KEY_LINE_W-1:0]);
+  wire [KEY_W-1:0] next_key = line_key(wb_line_reg[order_next][KEY_LINE_W-1:0]);
+  wire [KEY_W-1:0] rd_check_key = line_key(rd_check_line[KEY_LINE_W-1:0]);
 
   // Free pending index and same-line checks
   reg [PEND_W-1:0] pend_first_free;
@@ -179,9 +190,9 @@ module hyl_mem_handler #(
     pend_first_free = {PEND_W{1'b0}};
     pend_count = {(PEND_W + 1) {1'b0}};
     for (i = PEND_ENTRIES - 1; i >= 0; i = i - 1) begin
-      head_pend_match[i] = pend_valid_reg[i] && (pend_part_reg[i] == head_part);
-      next_pend_match[i] = pend_valid_reg[i] && (pend_part_reg[i] == next_part);
-      rd_pend_match[i] = pend_valid_reg[i] && (pend_part_reg[i] == rd_check_line[PART_W-1:0]);
+      head_pend_match[i] = pend_valid_reg[i] && (pend_key_reg[i] == head_key);
+      next_pend_match[i] = pend_valid_reg[i] && (pend_key_reg[i] == next_key);
+      rd_pend_match[i] = pend_valid_reg[i] && (pend_key_reg[i] == rd_check_key);
       pend_count = pend_count + {{PEND_W{1'b0}}, pend_valid_reg[i]};
       if (!pend_valid_reg[i]) begin
         pend_first_free = i[PEND_W-1:0];
@@ -200,7 +211,7 @@ module hyl_mem_handler #(
   // free one in the cycle the port takes the offer.
   wire head_issue = order_valid && !pend_full && !(|head_pend_match);
   wire next_issue = order_has_next && (pend_count < PEND_ENTRIES - 1) &&
-      !(|next_pend_match) && (next_part != head_part);
+      !(|next_pend_match) && (next_key != head_key);
 
   reg buf_rd_hold_reg;
   reg [`HYL_WB_W-1:0] buf_rd_hold_index_reg;
@@ -397,7 +408,7 @@ module hyl_mem_handler #(
       wb_line_reg[wb_send_index] <= wb_send_line;
     end
     if (wr_accept) begin
-      pend_part_reg[pend_first_free] <= head_part;
+      pend_key_reg[pend_first_free] <= head_key;
     end
   end
 

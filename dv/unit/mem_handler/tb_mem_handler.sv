@@ -376,10 +376,15 @@ module tb_mem_handler;
     return mem.exists(line) ? mem[line] : init_value(line);
   endfunction
 
-  // Hot lines come in pairs that agree in the 16 low bits the pending list keeps
+  // The pending list keeps line bits [38:0] folded onto 16 bits, bit i onto bit i mod 16
+  function automatic logic [15:0] line_key(line_t line);
+    return line[15:0] ^ line[31:16] ^ {9'd0, line[38:32]};
+  endfunction
+
+  // Hot lines come in pairs that differ in bits 31 and 15 and so share a key
   function automatic line_t hot_line(int s, int k);
     line_t l;
-    l = {2'(s), 8'h00, 1'(k >> 3), 15'h0000, 16'h1000 + 16'(k & 7)};
+    l = {2'(s), 8'h00, 1'(k >> 3), 15'h0000, 1'(k >> 3), 15'h1000 + 15'(k & 7)};
     return l;
   endfunction
 
@@ -404,11 +409,11 @@ module tb_mem_handler;
     return 0;
   endfunction
 
-  // The pending list may compare line bits [15:0] only, so such a match may delay a read
+  // The pending list compares keys, so a write of another line with the same key may delay a read
   function automatic bit line_near_write(int s, line_t line);
     if (line_written(s, line)) return 1;
     for (int p = 0; p < PEND; p++)
-    if (pend_busy[s][p] && pend_line[s][p][15:0] == line[15:0]) return 1;
+    if (pend_busy[s][p] && line_key(pend_line[s][p]) == line_key(line)) return 1;
     return 0;
   endfunction
 
