@@ -53,6 +53,7 @@ package hyl_tb_pkg;
     int     snp_depth;
     int     drsp_depth;
     int     ddat_depth;
+    int     ddat_credits;
     int     max_outstanding;
     bit     hold_evictions;
     bit     hold_compacks;
@@ -180,6 +181,7 @@ package hyl_tb_pkg;
     l2_cfg[core].snp_depth       = 4;
     l2_cfg[core].drsp_depth      = 4;
     l2_cfg[core].ddat_depth      = 8;
+    l2_cfg[core].ddat_credits    = 0;
     l2_cfg[core].max_outstanding = NUM_TXIDS;
     l2_cfg[core].hold_evictions  = 1'b0;
     l2_cfg[core].hold_compacks   = 1'b0;
@@ -888,7 +890,9 @@ module hyl_l2_model #(
     srsp_credits_seen = 0;
     snp_to_return     = l2_cfg[CORE_ID].snp_depth;
     drsp_to_return    = l2_cfg[CORE_ID].drsp_depth;
-    ddat_to_return    = l2_cfg[CORE_ID].ddat_depth;
+    // A data buffer deeper than the 63 credits the block counts offers fewer credits
+    ddat_to_return    = (l2_cfg[CORE_ID].ddat_credits > 0) ? l2_cfg[CORE_ID].ddat_credits :
+        l2_cfg[CORE_ID].ddat_depth;
     snp_held_by_home  = 0;
     drsp_held_by_home = 0;
     ddat_held_by_home = 0;
