@@ -2599,6 +2599,7 @@ module tb_top #(
   `include "tb_tests_reach.svh"
   `include "tb_tests_window.svh"
   `include "tb_tests_maint_victim.svh"
+  `include "tb_tests_strided.svh"
 
   // Test selection
 
@@ -2651,6 +2652,7 @@ module tb_top #(
       "t_uniform_hits":     t_uniform_hits();
       "t_stream_clean":     t_stream_clean();
       "t_stream_dirty":     t_stream_dirty();
+      "t_stream_dirty_stride": t_stream_dirty_stride();
       "t_random_private":   t_random_private();
       "t_random_shared":    t_random_shared();
       "t_wb_cross_snoop":   t_wb_cross_snoop();
