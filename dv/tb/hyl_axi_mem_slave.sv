@@ -59,9 +59,13 @@ module hyl_axi_mem_slave #(
 
   // Directed controls. Read responses wait while hold_reads is set, except
   // for release_reads of them, and a line in fail_next_read gets SLVERR once.
+  // A line in slow_next_read gets that latency on its next read, and AWREADY
+  // stays low while hold_awready is set.
   bit     hold_reads = 1'b0;
   int     release_reads = 0;
   bit     fail_next_read [longint];
+  int     slow_next_read [longint];
+  bit     hold_awready = 1'b0;
   longint read_order     [$];
   longint write_order    [$];
 
@@ -199,6 +203,10 @@ module hyl_axi_mem_slave #(
           read.resp = RESP_SLVERR;
           read_errors++;
         end
+        if (slow_next_read.exists(read.line)) begin
+          read.due = now + slow_next_read[read.line] - 1;
+          slow_next_read.delete(read.line);
+        end
         read_order.push_back(read.line);
         if (write_open.exists(read.line))
           fail($sformatf("read of line %0h while its write is outstanding", read.line));
@@ -293,7 +301,7 @@ module hyl_axi_mem_slave #(
       end
 
       s_arready <= ready_now();
-      s_awready <= ready_now();
+      s_awready <= ready_now() && !hold_awready;
       s_wready  <= ready_now();
     end
   end
