@@ -1,4 +1,7 @@
-// Register reset values from a random initial state and after a reset under traffic
+// Register reset values, and a set waiter's age across its wait for a writeback buffer entry
+
+  localparam int FIXES_DIRTY_SETS = 12;
+  localparam int FIXES_SLOW_READ = 3000;
 
   typedef struct {
     bit [11:0] addr;
@@ -180,4 +183,162 @@
     if (init_done) tb_error("initialization ended before every register was read");
     wait_init();
     fixes_expect_all(regs, "after initialization");
+  endtask
+
+  // Memory controls
+
+  function automatic void fixes_hold_awready(bit hold);
+    g_mem[0].u_mem.hold_awready = hold;
+    g_mem[1].u_mem.hold_awready = hold;
+  endfunction
+
+  function automatic void fixes_slow_read(longint line, int latency);
+    if (slice_of(line) < `HYL_SLICES_PER_PORT) g_mem[0].u_mem.slow_next_read[line] = latency;
+    else g_mem[1].u_mem.slow_next_read[line] = latency;
+  endfunction
+
+  function automatic longint fixes_retired_at(longint line, int first);
+    for (int i = first; i < commit_log.size(); i++) begin
+      if (commit_log[i].line == line) begin
+        foreach (order_retires[k])
+          if (order_retires[k].slice == commit_log[i].slice &&
+              order_retires[k].entry == commit_log[i].entry &&
+              order_retires[k].cycle >= commit_log[i].cycle)
+            return order_retires[k].cycle;
+        return -1;
+      end
+    end
+    return -1;
+  endfunction
+
+  // A waiter of set S leaves for a writeback buffer entry and comes back to
+  // S behind a younger waiter. D is dirty in way 0 of S, and twelve dirty
+  // lines in way 2 of other sets of the slice become victims of core 7's
+  // reads while AWREADY is low, so every entry is held. A holds way 1 behind
+  // a slow memory read. W1 parks on S, is woken into way 0 and parks for an
+  // entry, class 0 goes back to way 1, and Y of class 1 parks on S. Once the
+  // writes drain, W1 finds way 1 held and parks on S again. When A retires,
+  // W1 must take way 1 ahead of Y.
+  task automatic t_order_wb_rejoin_age();
+    longint dirty[$];
+    longint fills[$];
+    longint granted;
+    longint parks;
+    longint d;
+    longint a;
+    longint w1;
+    longint y;
+    longint a_read_at;
+    longint a_retired_at;
+    longint woken_at;
+    longint released_at;
+    string  what;
+    bit     used[int];
+    int     slice;
+    int     set;
+    int     other;
+    int     first;
+    int     first_read;
+    int     first_write;
+
+    // A's read is the longest memory response of the retirement bound
+    set_memory(FIXES_SLOW_READ, FIXES_SLOW_READ, FIXES_SLOW_READ, 100, 0, 0);
+    for (int c = 0; c < CORES; c++) l2_cfg[c].ddat_depth = 16;
+    start_test();
+    queue_watch_begin();
+    set_memory(ORDER_MEMORY_LATENCY, ORDER_MEMORY_LATENCY, ORDER_MEMORY_LATENCY, 100, 0, 0);
+    slice = $urandom_range(7);
+    set   = $urandom_range((1 << `HYL_SET_W) - 1);
+    what  = $sformatf("slice %0d set %0d", slice, set);
+    $display("%s", what);
+
+    // Dirty lines: D in way 0 of S, twelve in way 2 of other sets
+    order_mask(0, 16'h0001);
+    d = fresh_line(slice, set);
+    order_dirty(1, 0, d);
+    order_mask(2, 16'h0004);
+    used[set] = 1'b1;
+    for (int k = 0; k < FIXES_DIRTY_SETS; k++) begin
+      do other = $urandom_range((1 << `HYL_SET_W) - 1); while (used.exists(other));
+      used[other] = 1'b1;
+      dirty.push_back(fresh_line(slice, other));
+      fills.push_back(fresh_line(slice, other));
+    end
+    l2_cfg[1].cos = 2;
+    foreach (dirty[k]) push(1, make_op(OP_STORE, dirty[k], AFTER_EVICT));
+    wait_idle(5000);
+    l2_cfg[1].cos = 0;
+    order_mask(1, 16'h0002);
+
+    // Every writeback buffer entry held behind a low AWREADY
+    first_write = order_writes.size();
+    fixes_hold_awready(1'b1);
+    order_parks_baseline();
+    granted = l2_stat[7].grants;
+    l2_cfg[7].cos = 2;
+    foreach (fills[k]) push(7, make_op(OP_LOAD, fills[k], AFTER_DROP));
+    wait_cycles(600);
+    read_event(EVT_PARK, parks);
+    $display("%s: core 7's reads with AWREADY low: %0d granted, %0d parks", what,
+             l2_stat[7].grants - granted, parks - order_parks);
+
+    // A holds way 1 behind its slow read
+    order_mask(0, 16'h0002);
+    a = fresh_line(slice, set);
+    w1 = fresh_line(slice, set);
+    y = fresh_line(slice, set);
+    fixes_slow_read(a, FIXES_SLOW_READ);
+    first      = commit_log.size();
+    first_read = order_reads.size();
+    push(3, make_op(OP_LOAD, a, AFTER_DROP));
+    order_wait_read(a, first_read, 500);
+    a_read_at = order_read_at(a, first_read);
+    if (a_read_at < 0) tb_error($sformatf("%s: A sent no memory read within 500 cycles", what));
+
+    // W1 parks on S, then for an entry
+    order_parks_baseline();
+    push(4, make_op(OP_LOAD, w1, AFTER_DROP));
+    order_park_step("W1 on its set", 1);
+    woken_at = cycle;
+    order_mask(0, 16'h0001);
+    order_park_step("W1 on a writeback buffer entry", 1);
+    order_mask(0, 16'h0002);
+    if (order_position(order_reads, w1, first_read) >= 0)
+      tb_error($sformatf("%s: W1 read memory at cycle %0d, though every entry was held", what,
+                         order_read_at(w1, first_read)));
+
+    // Y parks on S while W1 waits for its entry
+    l2_cfg[6].cos = 1;
+    push(6, make_op(OP_LOAD, y, AFTER_DROP));
+    order_park_step("Y on its set", 1);
+
+    // Entries come free, and W1 finds way 1 held
+    released_at = cycle;
+    fixes_hold_awready(1'b0);
+    order_park_step("W1 again on its set", 1);
+    if (order_position(order_reads, w1, first_read) >= 0 ||
+        order_position(order_reads, y, first_read) >= 0 || order_commit_at(a, first) >= 0)
+      tb_error($sformatf("%s: %s (sent at %0d): W1 read memory at %0d, Y at %0d, A commit at %0d",
+                         what, "before A's slow read returned", a_read_at,
+                         order_read_at(w1, first_read), order_read_at(y, first_read),
+                         order_commit_at(a, first)));
+
+    wait_idle(20000);
+    for (int c = 0; c < CORES; c++) l2_cfg[c].cos = 0;
+    $display("%s: A read at %0d, W1 woken into way 0 at %0d, AWREADY high at %0d", what,
+             a_read_at, woken_at, released_at);
+    a_retired_at = fixes_retired_at(a, first);
+    $display("%s: A retired at %0d, memory reads %0d cycles later for W1 and %0d for Y", what,
+             a_retired_at, order_read_at(w1, first_read) - a_retired_at,
+             order_read_at(y, first_read) - a_retired_at);
+    order_expect_w1_y(what, w1, y, first, first_read, 1'b1);
+
+    foreach (dirty[k])
+      if (order_position(order_writes, dirty[k], first_write) < 0)
+        tb_error($sformatf("%s: dirty victim %0h of core 7's read %0h never reached memory", what,
+                           dirty[k], fills[k]));
+    queue_watch_on = 1'b0;
+    for (int c = 0; c < 4; c++) order_mask(c, 16'hFFFF);
+    print_stats();
+    final_sweep();
   endtask

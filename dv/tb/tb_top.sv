@@ -2750,6 +2750,7 @@ module tb_top #(
       "t_readshared_way_writeback": t_readshared_way_writeback();
       "t_maint_victim_lock":   t_maint_victim_lock();
       "t_reset_regs":          t_reset_regs();
+      "t_order_wb_rejoin_age": t_order_wb_rejoin_age();
       default:              $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();
