@@ -2600,6 +2600,7 @@ module tb_top #(
   `include "tb_tests_window.svh"
   `include "tb_tests_maint_victim.svh"
   `include "tb_tests_strided.svh"
+  `include "tb_tests_fixes.svh"
 
   // Test selection
 
@@ -2750,6 +2751,8 @@ module tb_top #(
       "t_reach_held_way":      t_reach_held_way();
       "t_readshared_way_writeback": t_readshared_way_writeback();
       "t_maint_victim_lock":   t_maint_victim_lock();
+      "t_reset_regs":          t_reset_regs();
+      "t_order_wb_rejoin_age": t_order_wb_rejoin_age();
       default:              $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();
