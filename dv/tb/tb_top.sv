@@ -2599,6 +2599,7 @@ module tb_top #(
   `include "tb_tests_reach.svh"
   `include "tb_tests_window.svh"
   `include "tb_tests_maint_victim.svh"
+  `include "tb_tests_noninc_miss.svh"
 
   // Test selection
 
@@ -2748,6 +2749,8 @@ module tb_top #(
       "t_reach_held_way":      t_reach_held_way();
       "t_readshared_way_writeback": t_readshared_way_writeback();
       "t_maint_victim_lock":   t_maint_victim_lock();
+      "t_noninc_owner_snoop_first": t_noninc_owner_snoop_first();
+      "t_read_events_once":    t_read_events_once();
       default:              $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();
