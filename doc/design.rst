@@ -80,15 +80,20 @@ An entry holds the line address, requester, txid, opcode, class of service,
 the way it holds, its writeback buffer index, a snoop response counter, flags
 for the snoop results and for its victim, and its state.
 
-===========  ===============================================================
-State        Meaning
-===========  ===============================================================
-``FREE``     Unused
-``READY``    Wants a pass
-``LINE``     Waits in its line list for its predecessor to retire
-``PARKED``   Waits in a resource queue (set, writeback buffer, snoop queue)
-``ACTIVE``   Running, in phase ``SNOOP``, ``MISS`` or ``GRANTED``
-===========  ===============================================================
+===================  =======================================================
+State                Meaning
+===================  =======================================================
+``FREE``             Unused
+``READY``            Wants a pass
+``LINE``             Waits in its line list for its predecessor to retire
+``PARKED``           Waits in a resource queue (set, writeback buffer, snoop
+                     queue)
+``ACTIVE``           Running, in phase ``SNOOP``, ``MISS`` or ``GRANTED``
+``HELD``             Waits for a writeback buffer entry or a snoop queue
+                     place with its completion pass
+``FRONT_READY``,     As ``READY`` and ``PARKED``, for a front entry of its
+``FRONT_PARKED``     set (see below)
+===================  =======================================================
 
 A request, an I/O transaction or a maintenance transaction joins its line's
 list when it is allocated, and a WriteBack or EvictClean joins at its first
@@ -179,11 +184,38 @@ stage. The count is exact, because the same-set rule keeps every other pass
 on that set out of the pipeline while this pass is in decide and write, and
 a set's queue changes only at a write stage. A new request whose set has
 waiters parks behind them even when a way is free, which keeps the age order
-that the specification asks for ("Meetings on one line or resource"). An
-entry that holds a writeback buffer entry outside a victim phase passes as
-its set's head. It took the entry as the head of that queue, which it
-joined as its set's head or when its set had no waiters, so every waiter of
-the set is younger and it chooses its way first.
+that the specification asks for ("Meetings on one line or resource").
+
+The head of a set's queue can leave it for another queue. When its pass
+chooses a dirty way and no writeback buffer entry is free, it parks in the
+``WB`` queue, and when its victim needs snoops and the snoop job queue is
+full, it parks in the ``SNPQ`` queue. The set's queue then moves on as if
+the head had taken its way, and the next waiter is woken at once. The
+entry that left becomes a front entry of its set (``FRONT_PARKED``), and
+so does a request pass that parks in either queue while its set has no
+waiters. Every waiter that parks on the set after that is younger. Once
+the front entry has its buffer entry or its snoop place, its pass goes as
+its set's head and chooses a way ahead of the set's waiters. If it finds
+no way it parks on the set again, behind the set's other front entries and
+ahead of every other waiter, and those waiters each move back by one. It
+stays a front entry until one of its passes goes on without parking. For
+such a pass the size counted in decide is the number of the set's front
+entries that wait on the set, so it joins at that position, and the write
+stage tells the set's other waiters to move back.
+
+For example, W1 heads the queue of set S, and Y of another class waits
+behind it. W1 is woken into a dirty way, parks for a buffer entry and
+becomes a front entry. Y is woken, finds no way of its class and parks
+again, now at position 0. When W1 gets its entry, a mask write has taken
+its way, so it parks on S at position 0 and Y moves back to position 1.
+The next retirement in S wakes W1 and not Y. Had W1 joined at the tail, Y
+would have taken the next free way ahead of it.
+
+The front state costs no flop. Its two codes are the spare codes of the
+entry's 3-bit state. An entry that holds a writeback buffer entry outside a
+victim phase also passes as its set's head. If it is not a front entry,
+its pass is one that the set's waiters do not hold back anyway, such as a
+hit or a maintenance pass.
 
 Retirements and mask writes are not passes, so a wake event can fire while
 the pass that is about to park is still in flight. The pipeline therefore
@@ -196,29 +228,27 @@ because that lookup sits in front of the hold decision, which in turn reaches
 every waiter's position. The entry is read one cycle earlier, in decide, by
 the decide stage's id, and the write stage gets these registered bits:
 
-=====================  ========================================================
-Register               Contents
-=====================  ========================================================
-``w_member_reg``       The entry waits in a queue
-``w_old_reason_reg``   Its reason (2 bits)
-``w_held_reg``         It holds a writeback buffer entry outside a victim phase
-``w_snpq_head_reg``    It is the head of the snoop queue
-``w_snpq_second_reg``  It is second in the snoop queue
-``snpq_leave_reg``     A snoop queue waiter left in the decide cycle
-=====================  ========================================================
+====================  =========================================================
+Register              Contents
+====================  =========================================================
+``w_member_reg``      The entry waits in a queue
+``w_old_reason_reg``  Its reason (2 bits)
+``w_held_reg``        It holds a writeback buffer entry outside a victim phase
+``w_head_reg``        It is the head of its queue
+``w_front_reg``       It is a front entry of its set
+====================  =========================================================
 
 While its pass is in flight, an entry's own wait state does not change. A
 direct take of a buffer entry needs a parked or held entry, a wake only moves
 a parked or held entry, the entry cannot retire because its CompAck is held
 back while the pass is in flight, and the other passes write only their own
-entries. The exception is the queue position. When another waiter of the same
-queue leaves in the decide cycle, every waiter behind it moves up by one. The
-write stage uses only the snoop queue head bit, so we correct just that one.
-A pass that was second in the snoop queue in decide is treated as its head
-when a snoop queue waiter left in that cycle. For example, if waiters P and Q
-sit at positions 0 and 1 and P's pass leaves the queue at the write stage
-while Q's pass is in decide, Q reaches the write stage as head and may take
-the room in the snoop queue. The bound checker asserts that every registered
+entries. Its queue position does not move either. A waiter of the writeback
+buffer or snoop queue passes only once it has been woken as the head, and
+nothing moves the head of those queues back. The waiters of a set move only
+at the write stage of a pass on that set, which the same-set rule keeps out
+of the pipeline. An earlier tracker corrected the snoop
+queue head bit for a waiter that left in the decide cycle, in two more flops,
+but that case cannot occur. The bound checker asserts that every registered
 bit equals the live entry state whenever a pass is at the write stage.
 
 The tracker also owns the following.

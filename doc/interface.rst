@@ -661,13 +661,16 @@ responses, so their order among the waiters is free. A miss never chooses a
 victim way while an older waiter of its set that may take that way is still
 waiting. Both masks are taken as they are held at the younger request's
 pass. A hit locks its own way whatever waits. A waiter of a set that leaves
-its set's queue to wait for a writeback buffer entry keeps its age in the
-set, so once it has the entry it chooses its way ahead of every younger
-waiter of the set.
+its set's queue to wait for a writeback buffer entry or a snoop queue place
+keeps its age in the set, and so does a request that parks for either while
+its set has no waiters. Once it has the entry or the place, it chooses its
+way ahead of every younger waiter of the set, and if it finds no way it
+parks on the set again ahead of them.
 
 The oldest waiter of a set is woken when an entry that holds a way in the
 set retires, and by every accepted mask write (see `Configuration`_). When
-it takes its way, the next waiter becomes the oldest and is woken at once.
+it takes its way, or leaves the set's queue for a writeback buffer entry or
+a snoop queue place, the next waiter of the queue is woken at once.
 The non-inclusive build also wakes the oldest waiter of every set when a
 filter way or the victim way of a WriteBack comes free.
 

@@ -77,9 +77,10 @@ module hyl_tracker_chk #(
     input logic                                w_member,
     input logic [             `HYL_WAIT_W-1:0] w_old_reason,
     input logic                                w_held,
-    input logic                                w_snpq_head,
-    input logic                                w_snpq_moved,
-    input logic [                 NUM_IDS-1:0] e_queue_head
+    input logic                                w_head,
+    input logic                                w_front,
+    input logic [                 NUM_IDS-1:0] e_queue_head,
+    input logic [                 NUM_IDS-1:0] e_front
 );
 
   // Line lists
@@ -177,7 +178,8 @@ module hyl_tracker_chk #(
     for (int i = 0; i < NUM_ALL; i++) begin
       if (e_member[i] && (e_reason[i] == `HYL_WAIT_WB)) wb_members++;
       if (e_member[i] && (e_reason[i] == `HYL_WAIT_SNPQ)) snpq_members++;
-      if (e_member[i] && (e_reason[i] == `HYL_WAIT_SET) && (e_line[i][SET_W-1:0] == w_set)) begin
+      if (e_member[i] && (e_reason[i] == `HYL_WAIT_SET) && (e_front[i] || !w_front) &&
+          (e_line[i][SET_W-1:0] == w_set)) begin
         w_set_members++;
       end
     end
@@ -231,14 +233,36 @@ module hyl_tracker_chk #(
       w_valid |-> w_held == (e_wb_reserved[w_id] && !e_victim_phase[w_id]))
   else $error("hyl_tracker: held writeback buffer entry of entry %0d changed after decide", w_id);
 
-  a_w_snpq_head_live :
-  assert property (@(posedge clk) disable iff (rst)
-      w_valid |-> w_snpq_head == (e_member[w_id] && (e_reason[w_id] == `HYL_WAIT_SNPQ) &&
-      e_queue_head[w_id]))
-  else $error("hyl_tracker: snoop queue head bit of entry %0d wrong at the write stage", w_id);
+  a_w_head_live :
+  assert property (@(posedge clk) disable iff (rst) w_valid |-> w_head == e_queue_head[w_id])
+  else $error("hyl_tracker: queue head bit of entry %0d changed after decide", w_id);
 
-  c_snpq_head_moved :
-  cover property (@(posedge clk) disable iff (rst) w_valid && w_snpq_moved);
+  a_w_front_live :
+  assert property (@(posedge clk) disable iff (rst) w_valid |-> w_front == e_front[w_id])
+  else $error("hyl_tracker: front place of entry %0d changed after decide", w_id);
+
+  // Front entries that wait on their set sit at the head of its queue
+  logic front_behind;
+  always_comb begin
+    front_behind = 1'b0;
+    for (int i = 0; i < NUM_ALL; i++) begin
+      for (int j = 0; j < NUM_ALL; j++) begin
+        if (e_member[i] && (e_reason[i] == `HYL_WAIT_SET) && e_queue_head[i] && !e_front[i] &&
+            e_member[j] && (e_reason[j] == `HYL_WAIT_SET) && e_front[j] &&
+            (e_line[i][SET_W-1:0] == e_line[j][SET_W-1:0])) begin
+          front_behind = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_front_first :
+  assert property (@(posedge clk) disable iff (rst) !front_behind)
+  else $error("hyl_tracker: a front entry waits behind another waiter of its set");
+
+  c_front_rejoins_set :
+  cover property (@(posedge clk) disable iff (rst)
+      w_valid && w_front && w_parked && (w_final_reason == `HYL_WAIT_SET));
 
   // A slot taken beside a request asks for no pass before its report
 
@@ -443,7 +467,8 @@ bind hyl_tracker hyl_tracker_chk #(
     .w_member       (w_member_reg),
     .w_old_reason   (w_old_reason_reg),
     .w_held         (w_held_reg),
-    .w_snpq_head    (w_snpq_head),
-    .w_snpq_moved   (w_snpq_second_reg && snpq_leave_reg),
-    .e_queue_head   (e_queue_head)
+    .w_head         (w_head_reg),
+    .w_front        (w_front_reg),
+    .e_queue_head   (e_queue_head),
+    .e_front        (e_front)
 );

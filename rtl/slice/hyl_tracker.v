@@ -200,7 +200,7 @@ module hyl_tracker #(
   wire [NUM_IDS-1:0] e_member;
   wire [`HYL_WAIT_W-1:0] e_reason[0:NUM_IDS-1];
   wire [NUM_IDS-1:0] e_queue_head;
-  wire [NUM_IDS-1:0] e_queue_second;
+  wire [NUM_IDS-1:0] e_front;
   wire [NUM_IDS-1:0] e_victim_phase;
   wire [NUM_ALL-1:0] e_ddat_ready;
   wire [NUM_ALL-1:0] e_comp_pend;
@@ -474,12 +474,14 @@ module hyl_tracker #(
 
   // Entry state for the list and sender units
   wire [`HYL_LINE_W*NUM_ALL-1:0] all_line;
-  wire [`HYL_WAIT_W*NUM_ALL-1:0] all_reason;
   wire [`HYL_AGENT_W*NUM_ENT-1:0] ent_agent;
   wire [`HYL_TXID_W*NUM_ENT-1:0] ent_txid;
   wire [2*NUM_ENT-1:0] ent_grant;
   wire [`HYL_WB_W*NUM_ENT-1:0] ent_wb_index;
   wire [NUM_ENT-1:0] ent_io;
+
+  // Set waiters counted in decide
+  wire [NUM_ALL-1:0] e_set_counted;
 
   // Queue sizes
   wire [`HYL_POS_W-1:0] wb_count;
@@ -498,8 +500,7 @@ module hyl_tracker #(
       .rst              (rst),
       .ent_tail         (e_tail),
       .ent_line         (all_line),
-      .ent_member       (e_member[NUM_ALL-1:0]),
-      .ent_reason       (all_reason),
+      .ent_set_counted  (e_set_counted),
       .retire_hot       (retire_hot[NUM_ALL-1:0]),
       .s1_first         (s1_first),
       .s1_id            (s1_id),
@@ -539,16 +540,19 @@ module hyl_tracker #(
   assign s1_comp_mode = e_comp_mode[s1_id];
   assign s1_fill_err = e_fill_err[s1_id];
 
-  // Set heads for the set-wait check. An entry that holds a writeback buffer
-  // entry outside a victim phase took it as the head of that queue, which it
-  // joined as its set's head or with no set waiters. Every set waiter is
-  // younger, so it chooses its way ahead of them.
+  // Set heads for the set-wait check. A front entry outside its set's queue
+  // left the queue as its head or found it empty, so every waiter of the set
+  // is younger and it chooses its way first. An entry that holds a writeback
+  // buffer entry outside a victim phase is a front entry, or its pass is not
+  // held back by the set's waiters anyway.
   wire [NUM_IDS-1:0] e_held = e_wb_reserved & ~e_victim_phase;
+  reg [NUM_IDS-1:0] e_set_member;
   reg [NUM_IDS-1:0] e_set_first;
   always @(*) begin
     for (i = 0; i < NUM_IDS; i = i + 1) begin
-      e_set_first[i] = (e_member[i] && (e_reason[i] == `HYL_WAIT_SET) && e_queue_head[i]) ||
-          e_held[i];
+      e_set_member[i] = e_member[i] && (e_reason[i] == `HYL_WAIT_SET);
+      e_set_first[i] = (e_set_member[i] && e_queue_head[i]) || e_held[i] ||
+          (e_front[i] && !e_set_member[i]);
     end
   end
   assign s1_set_head = e_set_first[s1_id];
@@ -562,32 +566,30 @@ module hyl_tracker #(
   // Wait state of the pass, looked up in decide. The write stage's id reaches
   // every entry's queue position through the hold decision, so we read the
   // pass's own entry a cycle early by the decide stage's id. An entry does
-  // not change its wait state while its pass is in flight, except that its
-  // snoop queue position can move up by one when another waiter leaves in
-  // the decide cycle, and the head bit is corrected for that.
+  // not change its wait state while its pass is in flight. A waiter of the
+  // writeback buffer or snoop queue passes only once it has been woken as
+  // the head, and the same-set rule keeps the other passes of its set out,
+  // so its queue position does not move either.
   reg [`HYL_WAIT_W-1:0] w_old_reason_reg;
   reg w_member_reg;
   reg w_held_reg;
-  reg w_snpq_head_reg;
-  reg w_snpq_second_reg;
-  reg snpq_leave_reg;
-  wire d_snpq_member = e_member[d_id] && (e_reason[d_id] == `HYL_WAIT_SNPQ);
+  reg w_head_reg;
+  reg w_front_reg;
+  wire d_front = e_front[d_id];
 
   always @(posedge clk) begin
     if (rst) begin
-      w_old_reason_reg  <= `HYL_WAIT_SET;
-      w_member_reg      <= 1'b0;
-      w_held_reg        <= 1'b0;
-      w_snpq_head_reg   <= 1'b0;
-      w_snpq_second_reg <= 1'b0;
-      snpq_leave_reg    <= 1'b0;
+      w_old_reason_reg <= `HYL_WAIT_SET;
+      w_member_reg     <= 1'b0;
+      w_held_reg       <= 1'b0;
+      w_head_reg       <= 1'b0;
+      w_front_reg      <= 1'b0;
     end else begin
-      w_old_reason_reg  <= e_reason[d_id];
-      w_member_reg      <= e_member[d_id];
-      w_held_reg        <= e_held[d_id];
-      w_snpq_head_reg   <= d_snpq_member && e_queue_head[d_id];
-      w_snpq_second_reg <= d_snpq_member && e_queue_second[d_id];
-      snpq_leave_reg    <= snpq_leave;
+      w_old_reason_reg <= e_reason[d_id];
+      w_member_reg     <= e_member[d_id];
+      w_held_reg       <= e_held[d_id];
+      w_head_reg       <= e_queue_head[d_id];
+      w_front_reg      <= d_front;
     end
   end
 
@@ -598,7 +600,7 @@ module hyl_tracker #(
   // waiter takes its entry while parked and passes again holding it, so the
   // queue drains as fast as entries come free. A pass that ends up not
   // needing the entry it holds gives it back at once.
-  wire w_snpq_head = w_snpq_head_reg || (w_snpq_second_reg && snpq_leave_reg);
+  wire w_snpq_head = w_member_reg && (w_old_reason_reg == `HYL_WAIT_SNPQ) && w_head_reg;
   // A writeback slot's claim also needs the victim writer, which serves one
   // victim at a time
   wire wb_ok = w_held_reg ||
@@ -633,12 +635,19 @@ module hyl_tracker #(
   wire direct_take = ((|e_direct_want[NUM_ENT-1:0]) || (slot_direct_want && vw_idle)) &&
       (pool_count_reg != 2'd0) && !pool_take && !w_leave;
 
+  // A front entry that parks on its set again joins behind the set's other
+  // front entries, and every waiter of the set behind them moves back by one
+  wire w_set_member = w_member_reg && (w_old_reason_reg == `HYL_WAIT_SET);
+  wire set_push = w_valid && w_front_reg && !w_set_member && w_parked &&
+      (w_final_reason == `HYL_WAIT_SET);
+
   // Queue sizes. The writeback buffer and snoop queue counts follow every
   // join and leave. The count of set waiters is taken in decide for the
   // decide stage's set, which is exact at the write stage because no other
   // pass on that set can be in the pipeline meanwhile, and the wait states
-  // change only by passes. The pass's own entry needs no exclusion, since it
-  // is counted only when it stays in that queue and keeps its position.
+  // change only by passes. For a front entry only the set's front entries
+  // are counted. The pass's own entry needs no exclusion, since it is counted
+  // only when it stays in that queue and keeps its position.
   wire w_joins = w_parked && (!w_member_reg || (w_final_reason != w_old_reason_reg));
   assign wb_join = w_joins && (w_final_reason == `HYL_WAIT_WB);
   assign wb_leave = (w_leave && (w_old_reason_reg == `HYL_WAIT_WB)) || direct_take;
@@ -851,7 +860,7 @@ module hyl_tracker #(
       assign e_fill_err[g] = 1'b0;
       assign e_member[g] = 1'b0;
       assign e_queue_head[g] = 1'b0;
-      assign e_queue_second[g] = 1'b0;
+      assign e_front[g] = 1'b0;
       assign e_wb_reserved[g] = 1'b0;
       assign e_victim_phase[g] = 1'b0;
       assign e_holds[g] = 1'b0;
@@ -933,11 +942,13 @@ module hyl_tracker #(
           .w_wb_index(pool_index_reg[0]),
           .w_mem_read(w_mem_read),
           .join_pos(join_pos),
+          .w_set_free(set_count == {`HYL_POS_W{1'b0}}),
           .v_take(v_valid && (v_id == ID)),
           .v_snp_count(v_snp_count),
           .leave_valid(leave_valid),
           .leave_reason(leave_reason),
           .leave_set(w_set),
+          .set_push(set_push),
           .rel_valid(rel_valid),
           .rel_set(rel_set),
           .mask_update(mask_update),
@@ -984,7 +995,7 @@ module hyl_tracker #(
           .member(e_member[g]),
           .reason(e_reason[g]),
           .queue_head(e_queue_head[g]),
-          .queue_second(e_queue_second[g]),
+          .set_front(e_front[g]),
           .victim_phase(e_victim_phase[g]),
           .ddat_ready(e_ddat_ready[g]),
           .comp_pend(e_comp_pend[g]),
@@ -1008,9 +1019,9 @@ module hyl_tracker #(
       assign req_want[g] = entry_want[g] && !slot_hold[g];
       assign req_class[g*2+:2] = senior[g] ? 2'd3 : entry_class[g*2+:2];
       assign req_line[g*`HYL_LINE_W+:`HYL_LINE_W] = e_line[g];
-      assign req_set_member[g] = e_member[g] && (e_reason[g] == `HYL_WAIT_SET);
+      assign e_set_counted[g] = e_set_member[g] && (e_front[g] || !d_front);
+      assign req_set_member[g] = e_set_member[g];
       assign all_line[g*`HYL_LINE_W+:`HYL_LINE_W] = e_line[g];
-      assign all_reason[g*`HYL_WAIT_W+:`HYL_WAIT_W] = e_reason[g];
       if (g < NUM_ENT) begin : g_lock
         assign ent_holds[g] = e_holds[g];
         assign ent_way[g*`HYL_WAY_W+:`HYL_WAY_W] = e_way[g];

@@ -6,6 +6,10 @@
 // passes. An entry that cannot go on waits in a resource queue, where its
 // position only ever counts down, so waiters of one set, of the writeback
 // buffer or of the snoop queue are served in the order they first waited.
+// A waiter that leaves the head of its set's queue for a writeback buffer
+// entry or a snoop queue place keeps its age in the set. It comes back ahead
+// of the set's other waiters and, if it must wait for a way again, rejoins
+// the queue behind the entries that came back before it.
 // A maintenance transaction runs its line like a victim: its snoops and the
 // read of a dirty LLC copy fill its writeback buffer entry, a last pass
 // writes the tag and commits, and the entry retires once the buffer entry
@@ -59,6 +63,7 @@ module hyl_tracker_entry #(
     input wire [  `HYL_WB_W-1:0] w_wb_index,
     input wire                   w_mem_read,
     input wire [ `HYL_POS_W-1:0] join_pos,
+    input wire                   w_set_free,
     input wire                   v_take,
     input wire [            3:0] v_snp_count,
 
@@ -66,6 +71,7 @@ module hyl_tracker_entry #(
     input wire                   leave_valid,
     input wire [`HYL_WAIT_W-1:0] leave_reason,
     input wire [      SET_W-1:0] leave_set,
+    input wire                   set_push,
     input wire                   rel_valid,
     input wire [      SET_W-1:0] rel_set,
     input wire                   mask_update,
@@ -116,7 +122,7 @@ module hyl_tracker_entry #(
     output wire                    member,
     output wire [ `HYL_WAIT_W-1:0] reason,
     output wire                    queue_head,
-    output wire                    queue_second,
+    output wire                    set_front,
     output wire                    victim_phase,
     output wire                    ddat_ready,
     output wire                    comp_pend,
@@ -143,6 +149,10 @@ module hyl_tracker_entry #(
   localparam [2:0] ST_PARKED = 3'd3;
   localparam [2:0] ST_ACTIVE = 3'd4;
   localparam [2:0] ST_HELD = 3'd5;
+  // Ready or parked, and older than every waiter of its set that is not a
+  // front entry itself
+  localparam [2:0] ST_FRONT_READY = 3'd6;
+  localparam [2:0] ST_FRONT_PARKED = 3'd7;
 
   localparam [1:0] PH_SNOOP = 2'd0;
   localparam [1:0] PH_MISS = 2'd1;
@@ -215,6 +225,9 @@ module hyl_tracker_entry #(
 
   wire [SET_W-1:0] set = line_reg[SET_W-1:0];
   wire busy = state_reg != ST_FREE;
+  wire front = (state_reg == ST_FRONT_READY) || (state_reg == ST_FRONT_PARKED);
+  wire ready_state = (state_reg == ST_READY) || (state_reg == ST_FRONT_READY);
+  wire parked_state = (state_reg == ST_PARKED) || (state_reg == ST_FRONT_PARKED);
   wire is_eviction = (IS_WB != 0);
   wire evict_clean = op_reg[1:0] == `HYL_URSP_EVICT_CLEAN;
   wire slot_data_in = evict_clean || (beats_reg == 2'b11);
@@ -255,10 +268,13 @@ module hyl_tracker_entry #(
   wire io_line_in = comp_mode_reg || (beats_reg == 2'b11);
 
   // Same key as the queue that is being left
+  wire set_member = member_reg && (reason_reg == `HYL_WAIT_SET);
   wire leave_same = member_reg && leave_valid && (leave_reason == reason_reg) &&
-      ((reason_reg != `HYL_WAIT_SET) || (leave_set == set));
+      (!set_member || (leave_set == set));
   wire [`HYL_POS_W-1:0] pos_after_leave = leave_same && (pos_reg != {`HYL_POS_W{1'b0}}) ?
       pos_reg - 1'b1 : pos_reg;
+  // A front entry that parks on the set again goes ahead of this one
+  wire pushed = set_member && !front && set_push && (leave_set == set);
   wire head_now = member_reg && (pos_after_leave == {`HYL_POS_W{1'b0}});
   wire set_event = (rel_valid && (rel_set == set)) || mask_update;
   // The head of the writeback buffer queue wakes holding its entry
@@ -277,7 +293,7 @@ module hyl_tracker_entry #(
     class_comb = 2'd2;
     duse_comb  = `HYL_DUSE_NONE;
     if (!inflight_reg) begin
-      if (state_reg == ST_READY) begin
+      if (ready_state) begin
         if (is_eviction) begin
           want_comb  = slot_data_in;
           kind_comb  = `HYL_PASS_EVICT;
@@ -344,7 +360,7 @@ module hyl_tracker_entry #(
     holds_next       = holds_reg;
     member_next      = member_reg;
     reason_next      = reason_reg;
-    pos_next         = pos_after_leave;
+    pos_next         = pushed ? pos_reg + 1'b1 : pos_after_leave;
     snp_count_next   = snp_count_reg;
     snp_data_next    = snp_data_reg;
     snp_dirty_next   = snp_dirty_reg;
@@ -391,8 +407,8 @@ module hyl_tracker_entry #(
     end
 
     // Waiting in a resource queue
-    if (wake && (state_reg == ST_PARKED)) begin
-      state_next = ST_READY;
+    if (wake && parked_state) begin
+      state_next = front ? ST_FRONT_READY : ST_READY;
     end
     if (wake && (state_reg == ST_HELD)) begin
       state_next = ST_ACTIVE;
@@ -404,13 +420,24 @@ module hyl_tracker_entry #(
       if (w_act != `HYL_ACT_PARK) begin
         member_next = 1'b0;
       end
+      if (front) begin
+        state_next = ST_READY;
+      end
       case (w_act)
         `HYL_ACT_PARK: begin
           // A completion pass held for a writeback buffer entry or a snoop
           // queue place comes back as the same pass. As a request pass it
           // would decide again from a filter state that the hold left unwritten.
-          state_next  = ((state_reg == ST_ACTIVE) && (w_reason != `HYL_WAIT_SET)) ? ST_HELD :
-              w_retry ? ST_READY : ST_PARKED;
+          // A request pass held while no waiter of its set is ahead of it
+          // becomes a front entry, and stays one until it goes on.
+          if ((state_reg == ST_ACTIVE) && (w_reason != `HYL_WAIT_SET)) begin
+            state_next = ST_HELD;
+          end else if (front || ((w_reason != `HYL_WAIT_SET) &&
+                       ((set_member && (pos_reg == {`HYL_POS_W{1'b0}})) || w_set_free))) begin
+            state_next = w_retry ? ST_FRONT_READY : ST_FRONT_PARKED;
+          end else begin
+            state_next = w_retry ? ST_READY : ST_PARKED;
+          end
           member_next = 1'b1;
           reason_next = w_reason;
           if (!member_reg || (reason_reg != w_reason)) begin
@@ -759,7 +786,7 @@ module hyl_tracker_entry #(
   assign member = member_reg;
   assign reason = reason_reg;
   assign queue_head = member_reg && (pos_reg == {`HYL_POS_W{1'b0}});
-  assign queue_second = member_reg && (pos_reg == {{(`HYL_POS_W - 1) {1'b0}}, 1'b1});
+  assign set_front = front;
   assign victim_phase = (state_reg == ST_ACTIVE) && (phase_reg == PH_MISS);
   assign ddat_ready = ddat_ready_reg;
   // Comp leaves only after its commit, which trails the write stage
@@ -767,7 +794,7 @@ module hyl_tracker_entry #(
   assign wb_send_req = (state_reg == ST_ACTIVE) && send_phase && vict_send;
   assign wb_cancel_req = (state_reg == ST_ACTIVE) && send_phase && vict_cancel;
   assign wb_reserved = wb_res_reg;
-  assign wb_direct_want = ((state_reg == ST_PARKED) || (state_reg == ST_HELD)) && member_reg &&
+  assign wb_direct_want = (parked_state || (state_reg == ST_HELD)) && member_reg &&
       (reason_reg == `HYL_WAIT_WB) && (pos_reg == {`HYL_POS_W{1'b0}});
   assign ack_block = commit_pend_reg || fix_pend_reg || inflight_reg;
   assign snp_data = snp_data_reg;

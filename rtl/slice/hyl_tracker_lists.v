@@ -15,8 +15,7 @@ module hyl_tracker_lists #(
     // Entry state
     input wire [            NUM_ALL-1:0] ent_tail,
     input wire [`HYL_LINE_W*NUM_ALL-1:0] ent_line,
-    input wire [            NUM_ALL-1:0] ent_member,
-    input wire [`HYL_WAIT_W*NUM_ALL-1:0] ent_reason,
+    input wire [            NUM_ALL-1:0] ent_set_counted,
     input wire [            NUM_ALL-1:0] retire_hot,
 
     // Join at the first pass
@@ -108,8 +107,7 @@ module hyl_tracker_lists #(
   always @(*) begin
     set_count_live = {`HYL_POS_W{1'b0}};
     for (i = 0; i < NUM_ALL; i = i + 1) begin
-      if (ent_member[i] && (ent_reason[i*`HYL_WAIT_W+:`HYL_WAIT_W] == `HYL_WAIT_SET) &&
-          (ent_line[i*`HYL_LINE_W+:SET_W] == d_set)) begin
+      if (ent_set_counted[i] && (ent_line[i*`HYL_LINE_W+:SET_W] == d_set)) begin
         set_count_live = set_count_live + 1'b1;
       end
     end
