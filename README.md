@@ -199,9 +199,8 @@ runs each step.
 ## Known issues
 
 A test named below in code font would be run by `make test` and expected
-to fail, so that it does not fail the run. At present these are
-t_order_snpq_set_class and t_order_set_rejoin_young. Every other gap is
-listed with its reason.
+to fail, so that it does not fail the run. At present there is none. Every
+other gap is listed with its reason.
 
 - In the non-inclusive build the memory read of a miss still waits for its
   filter victim's SnpInv answers in one case: the victim is outside the LLC,
@@ -305,14 +304,16 @@ listed with its reason.
   (740) and hyl_slice_pipe.v (640) are over 600 lines, mostly port lists,
   wire declarations and instance connections. The tracker's logic is about
   500 lines.
-- `t_order_snpq_set_class` and `t_order_set_rejoin_young` fail in both
-  builds. A waiter that leaves its set's queue for a snoop queue place or a
-  writeback buffer entry rejoins the queue at the tail, so a younger miss of
-  another class that parked on the set meanwhile is woken first. The younger
-  miss can then take a way the older one may use, or keep the older one
-  parked until a way holder retires. This breaks the specification's age
-  order, but no test has seen a retirement past the bound.
-- The other t_order_* tests pass in both builds, and no test shows a
+- A waiter that leaves its set's queue for a writeback buffer entry or a
+  snoop queue place comes back ahead of the younger waiters of its set, but
+  while it waits the set's queue moves on. A younger waiter that needs
+  neither resource can then take a way that the older one may use, because
+  the tracker does not know the older waiter's class mask, and the tag
+  pipeline would have to take those ways out of the younger pass's
+  candidates. Two such waiters of one set that come back out of age order,
+  one from each resource, also park on the set again in the order in which
+  they came back. No test was written for either case.
+- The t_order_* tests pass in both builds, and no test shows a
   retirement past the bound. Non-inclusive WriteBacks whose dirty victims
   wait for the victim writer while it serves another WriteBack park on
   their sets and are all woken when it hands its write to the memory port,
@@ -326,9 +327,9 @@ listed with its reason.
   first never has a set head that parks for a snoop queue place come back
   to park on its set behind waiters, and that the second has entries with a
   writeback buffer entry rejoin their set's queue only at its head or behind
-  older waiters. The rounds of t_order_snpq_set_class and
-  t_order_set_rejoin_young reach both paths, as the same probe showed, and
-  fail as the entry above describes.
+  older waiters. Other rounds of the order tests reach both paths, as the
+  same probe showed, and pass now that such an entry keeps its age in its
+  set.
 - At the ports, t_maint_flush_ackstorm gives each slice a CompAck in 43 to
   47% of its cycles, because read hits give a slice at most one CompAck
   every two cycles. The tracker bench tb_tracker_align gives the tracker a
