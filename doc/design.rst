@@ -54,6 +54,12 @@ and the tag pipeline is passed through it under the same name. Hierarchical
 paths into these units therefore start with ``u_slice.u_pipe``, for example
 ``u_slice.u_pipe.u_tag_pipe.u_arb``.
 
+The READ_HIT and READ_MISS pulses come from a request's commit, with the LLC
+lookup of that pass. A request may decide more than once, after a park or a
+filter victim, but it commits exactly once, and its line cannot enter or
+leave the LLC between its last decision and the commit, so the count needs
+no flop.
+
 A transaction is a short series of passes through the tag pipeline. Between
 passes it sits in its tracker entry and waits for events (snoop responses,
 memory data, a predecessor retiring). Every decision that reads or writes

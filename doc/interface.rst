@@ -956,8 +956,9 @@ the events by two cycles. A write loads the counter with the written value
 =====  ===============  ===========================================================
 Event  Name             One pulse for
 =====  ===============  ===========================================================
-0      READ_HIT         A read request that hits in the LLC
-1      READ_MISS        A read request that misses in the LLC
+0      READ_HIT         A request (any opcode of the request channel) whose line
+                        is in the LLC at the pass that decides it
+1      READ_MISS        A request whose line is not in the LLC at that pass
 2      SNOOP            A snoop sent to a core
 3      WRITE_BACK       A WriteBack served
 4      MEM_READ         A memory read issued
@@ -965,6 +966,10 @@ Event  Name             One pulse for
 6      ECC_CORRECTED    A data beat with a corrected single-bit error
 7      PARK             A tracker entry parked
 =====  ===============  ===========================================================
+
+Each request counts once in READ_HIT or READ_MISS. A request that parks or
+settles a filter victim and then decides again counts at its last decision,
+the one that leads to its grant.
 
 MEM_WR_ERR_COUNT and the ECC counts are 16 bits wide and saturate at 0xFFFF.
 A write loads them with the written value.

@@ -151,3 +151,44 @@ bind hyl_coh_engine hyl_coh_engine_chk u_hyl_coh_engine_chk (
     .a_need_wb        (a_need_wb),
     .a_commit         (a_commit)
 );
+
+// The read events that the slice raises at request commits
+module hyl_read_events_chk #(
+    parameter NUM_IDS = 1 << `HYL_ID_W
+) (
+    input logic                 clk,
+    input logic                 rst,
+    input logic                 alloc_valid,
+    input logic [`HYL_ID_W-1:0] alloc_entry,
+    input logic [`HYL_ID_W-1:0] w_id,
+    input logic                 read_hit,
+    input logic                 read_miss
+);
+
+  // Entries that have counted since their allocation
+  logic [NUM_IDS-1:0] counted;
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      counted <= '0;
+    end else begin
+      if (read_hit || read_miss) counted[w_id] <= 1'b1;
+      if (alloc_valid) counted[alloc_entry] <= 1'b0;
+    end
+  end
+
+  a_read_event_once :
+  assert property (@(posedge clk) disable iff (rst)
+      read_hit || read_miss |-> !(read_hit && read_miss) && !counted[w_id])
+  else $error("hyl_slice: entry %0d counted in READ_HIT or READ_MISS twice", w_id);
+
+endmodule
+
+bind hyl_slice hyl_read_events_chk u_hyl_read_events_chk (
+    .clk        (clk),
+    .rst        (rst),
+    .alloc_valid(alloc_valid),
+    .alloc_entry(alloc_entry),
+    .w_id       (w_id),
+    .read_hit   (evt[`HYL_EVT_READ_HIT]),
+    .read_miss  (evt[`HYL_EVT_READ_MISS])
+);

@@ -712,22 +712,13 @@ module hyl_slice #(
   // releases that no tracker event covers
   assign wake_update = cfg_mask_update || sf_wake;
 
-  // Event pulses. A non-inclusive request can start with filter work, so its
-  // LLC lookup result decides hit or miss.
-  wire read_issue = w_valid && !w_hold && (w_kind == `HYL_PASS_REQ) && !w_id[`HYL_ID_W-1] &&
-      !w_maint;
-  wire read_decided = (w_act != `HYL_ACT_PARK) && (w_act != `HYL_ACT_NOP);
-  generate
-    if (INCLUSIVE != 0) begin : g_read_events
-      assign evt[`HYL_EVT_READ_HIT] = read_issue &&
-          ((w_act == `HYL_ACT_GRANT) || (w_act == `HYL_ACT_SNOOP));
-      assign evt[`HYL_EVT_READ_MISS] = read_issue && (w_act == `HYL_ACT_MISS);
-      wire unused_hit = &{1'b0, w_llc_hit, read_decided};
-    end else begin : g_filter_read_events
-      assign evt[`HYL_EVT_READ_HIT]  = read_issue && read_decided && w_llc_hit;
-      assign evt[`HYL_EVT_READ_MISS] = read_issue && read_decided && !w_llc_hit;
-    end
-  endgenerate
+  // Event pulses. A request may decide again after a park or a filter victim
+  // but commits exactly once, and its line cannot enter or leave the LLC
+  // between its last decision and the commit, so the read events pulse at
+  // the commit with that pass's lookup.
+  wire read_commit = w_valid && w_commit && !w_id[`HYL_ID_W-1] && !w_maint;
+  assign evt[`HYL_EVT_READ_HIT] = read_commit && w_llc_hit;
+  assign evt[`HYL_EVT_READ_MISS] = read_commit && !w_llc_hit;
   assign evt[`HYL_EVT_SNOOP] = snoop_sent;
   assign evt[`HYL_EVT_WRITE_BACK] = commit_valid && commit_id[`HYL_ID_W-1] &&
       (commit_txn == `HYL_TXN_WRITE_BACK);
@@ -736,8 +727,9 @@ module hyl_slice #(
   assign evt[`HYL_EVT_ECC_CORRECTED] = ecc_corrected;
   assign evt[`HYL_EVT_PARK] = w_parked;
 
-  // Only the memory handler's checker reads its idle flag
-  wire unused_wb_idle = &{1'b0, wb_idle};
+  // Only the memory handler's checker reads its idle flag, and the slice has
+  // no use for the write stage's pass kind
+  wire unused_wb_idle = &{1'b0, wb_idle, w_kind};
 
 endmodule
 
