@@ -542,13 +542,15 @@ module hyl_tracker #(
   // Set heads for the set-wait check. An entry that holds a writeback buffer
   // entry outside a victim phase took it as the head of that queue, which it
   // joined as its set's head or with no set waiters. Every set waiter is
-  // younger, so it chooses its way ahead of them.
+  // younger, so it chooses its way ahead of them. The head of the snoop queue
+  // joined it the same way and passes as its set's head too, or it and the
+  // set's head could keep sending each other to the back of their queues.
   wire [NUM_IDS-1:0] e_held = e_wb_reserved & ~e_victim_phase;
   reg [NUM_IDS-1:0] e_set_first;
   always @(*) begin
     for (i = 0; i < NUM_IDS; i = i + 1) begin
-      e_set_first[i] = (e_member[i] && (e_reason[i] == `HYL_WAIT_SET) && e_queue_head[i]) ||
-          e_held[i];
+      e_set_first[i] = (e_member[i] && ((e_reason[i] == `HYL_WAIT_SET) ||
+          (e_reason[i] == `HYL_WAIT_SNPQ)) && e_queue_head[i]) || e_held[i];
     end
   end
   assign s1_set_head = e_set_first[s1_id];
