@@ -469,10 +469,12 @@ when no other core needs a snoop, or snoops first. A ``SNPDONE`` pass runs once
 every snoop response and any snoop data beats are in, and grants from the
 snoop data or falls back to the LLC. A ``REQ`` pass that misses picks a
 victim and queues the memory read, and the ``FILL`` pass writes the new line
-into the victim way and grants E. An ``EVICT`` pass serves a WriteBack or
-EvictClean. A ReadShared that finds sharers snoops only the forwarder, and
-only when the forwarder's bit is among the others, otherwise it reads the
-LLC and grants F.
+into the victim way and grants E. In the non-inclusive build a miss whose
+line cores hold queues no read, and its ``FILL`` pass sends the snoops
+instead (see `Presence and the snoop filter`_). An ``EVICT`` pass serves a
+WriteBack or EvictClean. A ReadShared that finds sharers snoops only the
+forwarder, and only when the forwarder's bit is among the others, otherwise
+it reads the LLC and grants F.
 
 Forwarded data lands in the entry's own buffer slot and goes to the
 requester from there, so the data array is not read for it. Dirty data from
@@ -529,8 +531,10 @@ against the LLC row, so the pass knows where a filter victim's line sits in
 the LLC, and the LLC ways of victims under back-invalidation stay locked.
 The action table of this build (``hyl_filter_actions``) works in steps, one
 tracker phase each. A request that hits the filter or finds a free filter
-way takes that way, fills the LLC if the line is absent, and then snoops and
-grants. A request whose filter set is full takes a victim and sends it SnpInv.
+way takes that way, and an LLC way when the line is absent. It then snoops
+the holders, fills the LLC way from their data or, when none sends data,
+from memory, and grants. A request whose filter set is full takes a victim
+and sends it SnpInv.
 ``hyl_filter_ctl`` keeps the filter way and step of every entry, and the ways
 other entries hold in a set form the filter's lock mask. Only core
 WriteBacks and demand misses allocate LLC ways.
@@ -617,19 +621,53 @@ Home pass                   284               8.3%
 Settled first               249               7.3%
 ==========================  ================  =======
 
-A ReadShared that misses the LLC fills the line before it snoops the owner,
-so that a snoop answered without data finds the line in the LLC. When the
-owner answers with dirty data, that data must still go to memory, because
-the LLC did not hold the line when the request was decided. The ``FILL``
-pass that sends the SnpShared marks this in the entry's ``comp_mode`` flag,
-which a ReadShared does not otherwise use in that phase. The ``SNPDONE`` pass then writes
-the data into the way it filled and enters ``MISS`` with a dirty victim and
-a writeback buffer entry, so a ``VICT`` pass reads the line back into the
-buffer entry and sends it. The ``FILL`` pass that follows sees
-the ``REDO`` step, grants from the entry's slot and writes the way invalid,
-as the specification asks for a line it did not hold. This costs three passes
-and a memory write, and happens only when a core held the line in M while
-the LLC had lost it.
+A miss whose line cores hold snoops them before it reads memory. Its
+``REQ`` pass takes and locks an LLC way like any miss, sends a dirty line of
+that way to memory through the usual ``VICT`` pass, and queues no memory
+read. The ``FILL`` pass then writes the line's tag into the way as invalid
+and sends the request's own snoops, as a hit would. When they have answered,
+the ``SNPDONE`` pass decides.
+
+==============================  ===============================================
+Answers                         What follows
+==============================  ===============================================
+Clean data                      ``MISS`` without a read, then a ``FILL`` pass
+                                fills the way from the entry's slot and grants
+No data                         ``MISS`` with the memory read, then the
+                                ``FILL`` pass fills from memory and grants
+Dirty data, ReadShared          Data to memory (below), the way stays invalid
+Dirty data, ReadUnique          Grant M from the slot, the way stays invalid
+==============================  ===============================================
+
+A clean answer needs the extra ``FILL`` pass because a ``SNPDONE`` pass has
+a data array write slot only for dirty ReadShared data. The ``FILL`` pass
+that follows the snoops finds the entry's filter state at ``REDO`` and takes
+the grant from the snoop answers, as the ``SNPDONE`` pass of a hit does.
+
+We send the snoops from the ``FILL`` pass and not from the ``REQ`` pass
+because of the snoop queue. A ``REQ`` pass held for a snoop queue place
+parks and leaves its set's queue, and the snoop queue's head then parks
+behind the set's waiters. An RTL that snooped from the ``REQ`` pass
+failed ``t_held_writes`` that way: the waiters of one set traded places
+between the two queues for good while the snoop queue stood empty. A held ``FILL`` pass keeps its way and comes back as the same pass.
+The cost is one pass before the snoops leave.
+
+Dirty SnpShared data of such a miss goes to memory, because the LLC did not
+hold the line when the request was decided. The ``SNPDONE`` pass writes it
+into the held way and enters ``MISS`` with a dirty victim and a writeback
+buffer entry. The victim stage finds the line's own tag in the way, so the
+``VICT`` pass reads the line into the buffer entry and sends it. That
+``VICT`` pass also sets the dirty bit of the still invalid way, which tells
+the ``FILL`` pass that follows to grant from the entry's slot and leave the
+way invalid. This costs three passes and a memory write, and happens only
+when a core held the line in M while the LLC had lost it.
+
+For example, core 0 holds X in E and X has lost its LLC copy, and core 2
+reads X. Core 2's ``REQ`` pass takes way 6, which holds a clean line, and
+its ``FILL`` pass writes X's tag there as invalid and sends SnpShared to
+core 0. Core 0 answers with data and keeps X in S, so a ``MISS`` pass
+without a read and a second ``FILL`` pass fill way 6 from the slot and grant
+F. Memory sees no read of X.
 
 A WriteBack that allocates an LLC way with a dirty victim hands the victim
 to ``hyl_victim_writer``, which reads it into its own buffer slot and sends

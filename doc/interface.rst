@@ -418,10 +418,17 @@ Further rules of the table:
 
 - Dirty data that a SnpShared returns is written into the LLC as dirty. In
   the non-inclusive build, when the LLC does not hold the line, it is written
-  to memory instead.
+  to memory instead, and the LLC still does not hold the line afterwards.
 - When ReadUnique grants M, the LLC copy is not written.
 - A snoop that returns no data because the holder dropped the line silently
   makes the home use the fallback.
+- In the non-inclusive build, a request that misses the LLC while the filter
+  shows holders that its row snoops takes its LLC way as any miss does, and
+  then sends those snoops. It reads memory only as the fallback, once every
+  snoop response has come in without data, so a holder that sends data saves
+  the memory read. Clean snoop data or the memory data fills the way. After
+  dirty snoop data the way is left invalid, by the two rules above. When the
+  way holds a dirty line, that line is sent to memory before the snoops.
 - The inclusive build always allocates the LLC on a miss. The non-inclusive
   build allocates on demand misses and on WriteBacks from the exclusive owner.
   A WriteBack that misses the LLC takes its victim among the ways of
@@ -434,6 +441,12 @@ Further rules of the table:
   in age order with the other waiters, and its WbAck waits with it.
 - Read data with ``err`` set carries grant "none". The requester stays I and
   is not added to the presence. The entry still waits for CompAck.
+
+For example, core 0 holds X in E, and X has lost its LLC copy to another
+line. Core 2's ReadShared of X takes a way, sends SnpShared to core 0 and,
+when core 0 answers with data, fills the way with that data and grants F to
+core 2 without a memory read of X. Had core 0 dropped X silently, its answer
+would bring no data, and the home would then read X from memory.
 
 Back-invalidation
 ~~~~~~~~~~~~~~~~~
@@ -453,6 +466,10 @@ with the new line or as invalid when the memory read failed.
 Dirty data returned to the back-invalidation of an inclusive LLC victim goes
 to memory through the reserved writeback buffer entry, never into the
 victim's own way.
+
+A request whose line has a filter entry takes no filter victim. When that
+entry shows holders, the snoops of the request's own row are sent before its
+memory read (see `Transaction table`_), unlike the SnpInv of a victim.
 
 In the non-inclusive build the home looks the filter victim's line up in the
 LLC in the same pass that chooses the victim. The victim's dirty data is

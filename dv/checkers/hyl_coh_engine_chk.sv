@@ -34,11 +34,32 @@ module hyl_coh_engine_chk (
     input logic                              d_sf_vict_at_fill,
     input logic                              d_sf_vict_excl,
     input logic                              a_need_wb,
-    input logic                              a_commit
+    input logic                              a_commit,
+    input logic [        `HYL_NUM_CORES-1:0] d_cv,
+    input logic                              d_excl,
+    input logic [           `HYL_CORE_W-1:0] d_fwd,
+    input logic                              d_sf_hit
 );
 
   localparam logic [`HYL_ACT_W-1:0] ACT_SNOOP = 3'd3;
   localparam logic [`HYL_ACT_W-1:0] ACT_MISS = 3'd4;
+
+  // Holders that the transaction table snoops before any fallback, from the
+  // filter's presence (never set in the inclusive build, whose misses have
+  // no holders)
+  logic [`HYL_NUM_CORES-1:0] requester;
+  logic [`HYL_NUM_CORES-1:0] others;
+  logic core_read;
+  logic must_snoop;
+  always_comb begin
+    requester = (d_agent < `HYL_NUM_CORES) ? (`HYL_NUM_CORES'(1) << d_agent) : '0;
+    others = d_sf_hit ? (d_cv & ~requester) : '0;
+    core_read = (d_agent < `HYL_NUM_CORES) && ((d_op == `HYL_REQ_READ_SHARED) ||
+        (d_op == `HYL_REQ_READ_UNIQUE) || (d_op == `HYL_REQ_UPGRADE));
+    if (d_op == `HYL_REQ_READ_SHARED) must_snoop = (d_excl && (others != '0)) || others[d_fwd];
+    else if (d_op == `HYL_REQ_UPGRADE) must_snoop = (others != '0) && !(d_sf_hit && d_cv[d_agent]);
+    else must_snoop = others != '0;
+  end
 
   a_reserved_take :
   assert property (@(posedge clk) disable iff (rst) snpq_take |-> snpq_avail)
@@ -103,6 +124,13 @@ module hyl_coh_engine_chk (
   assert property (@(posedge clk) disable iff (rst) (a_need_wb || a_need_snpq) |-> !a_commit)
   else $error("hyl_coh_engine: a pass that can be held carries a commit");
 
+  // A core's read reads memory only as the fallback of the SNPDONE pass
+  // that follows its own snoops
+  a_snoop_before_memory :
+  assert property (@(posedge clk) disable iff (rst)
+      a_mem_read && core_read && must_snoop |-> d_kind == `HYL_PASS_SNPDONE)
+  else $error("hyl_coh_engine: memory read of a line that cores hold, before their snoops");
+
   a_victim_in_miss :
   assert property (@(posedge clk) disable iff (rst) a_vict |-> (a_act == ACT_MISS))
   else $error("hyl_coh_engine: victim work outside a miss");
@@ -149,7 +177,11 @@ bind hyl_coh_engine hyl_coh_engine_chk u_hyl_coh_engine_chk (
     .d_sf_vict_at_fill(d_sf_vict_at_fill),
     .d_sf_vict_excl   (d_sf_vict_excl),
     .a_need_wb        (a_need_wb),
-    .a_commit         (a_commit)
+    .a_commit         (a_commit),
+    .d_cv             (d_cv),
+    .d_excl           (d_excl),
+    .d_fwd            (d_fwd),
+    .d_sf_hit         (d_sf_hit)
 );
 
 // The read events that the slice raises at request commits

@@ -2,12 +2,13 @@
 
 // Action table of the non-inclusive build, where presence comes from the
 // snoop filter. A request takes a filter way (a hit, a free way, or a victim
-// that it back-invalidates), fills the LLC if the line is absent, and then
-// snoops and grants, one tracker phase per step, with the entry's filter state
-// telling a pass which step it ends. A miss with a filter victim overlaps its
-// memory read with the SnpInv, and the victim's dirty data goes to memory or,
-// in a home pass, into the victim's own LLC way. A maintenance transaction
-// holds the line's LLC way and filter way while its holders answer.
+// that it back-invalidates), snoops the line's holders, and when the line is
+// absent fills the LLC from their data or else from memory, one tracker phase
+// per step, with the entry's filter state telling a pass which step it ends.
+// A miss with a filter victim overlaps its memory read with the SnpInv, and
+// the victim's dirty data goes to memory or, in a home pass, into the
+// victim's own LLC way. A maintenance transaction holds the line's LLC way
+// and filter way while its holders answer.
 module hyl_filter_actions (
     // Pass at decide
     input wire [   `HYL_PASS_W-1:0] d_kind,
@@ -174,6 +175,9 @@ module hyl_filter_actions (
       .snp_pmode          (snp_pmode)
   );
 
+  // A ReadShared takes its grant after snoops through snp_grant
+  wire unused_shared = &{1'b0, shared_grant, shared_pmode};
+
   wire owner_writeback = is_writeback && presence_excl && present;
 
   // Dirty data of a maintenance transaction goes to memory
@@ -191,6 +195,12 @@ module hyl_filter_actions (
   wire fill_way_dirty = d_vict_valid && d_vict_dirty;
   wire vict_home = !d_sf_vict_at_fill && ((d_sf_vict_in_llc && d_sf_vict_excl) || fill_way_dirty);
   wire overlap = !d_hit && (d_sf_vict_in_llc || !d_sf_vict_excl || !fill_way_dirty);
+
+  // The held way of a miss stays invalid while its snoops are out. A VICT pass
+  // that sends a dirty SnpShared answer to memory sets its dirty bit, so the
+  // FILL pass that grants leaves the way invalid, as for a line the LLC does
+  // not hold.
+  wire answer_sent = (d_sf_state == `HYL_SF_REDO) && d_dirty_bit;
 
   // Presence after the transaction
   reg [`HYL_PMODE_W-1:0] pmode;
@@ -365,11 +375,11 @@ module hyl_filter_actions (
             a_commit   = 1'b0;
             a_mem_read = 1'b1;
           end
-        end else if (is_read_shared && d_snp_data && d_snp_dirty && d_comp_mode) begin
+        end else if (!d_hit && d_holds && is_read_shared && d_snp_data && d_snp_dirty) begin
           // Dirty SnpShared data of a line that the LLC did not hold goes to
-          // memory. It is written into the way this entry filled, read back
-          // into a writeback buffer entry by a VICT pass and sent, and the
-          // FILL pass that follows grants from the slot and drops the way.
+          // memory. It is written into the held way, read back into a
+          // writeback buffer entry by a VICT pass and sent, and the FILL pass
+          // that follows grants from the slot and leaves the way invalid.
           a_act            = `HYL_ACT_MISS;
           a_lock           = 1'b1;
           a_way_sel        = `HYL_WAYSEL_HELD;
@@ -379,8 +389,19 @@ module hyl_filter_actions (
           a_need_wb        = 1'b1;
           a_sf_state_write = 1'b1;
           a_sf_state       = `HYL_SF_REDO;
+        end else if (!d_hit && d_holds && !(d_snp_data && d_snp_dirty)) begin
+          // Clean snoop data fills the held way from the slot in a FILL pass,
+          // because this pass has no data write, and without data that pass
+          // fills from memory
+          a_act            = `HYL_ACT_MISS;
+          a_lock           = 1'b1;
+          a_way_sel        = `HYL_WAYSEL_HELD;
+          a_mem_read       = !d_snp_data;
+          a_sf_state_write = 1'b1;
+          a_sf_state       = `HYL_SF_REDO;
         end else begin
-          // Own snoops answered
+          // Own snoops answered. Dirty SnpUnique data of a miss goes to the
+          // requester alone.
           a_act            = `HYL_ACT_GRANT;
           a_commit         = 1'b1;
           a_lock           = 1'b1;
@@ -394,16 +415,13 @@ module hyl_filter_actions (
             a_comp  = 1'b1;
             pmode   = `HYL_PMODE_EXCL;
           end else begin
-            // A failed fill left the way invalid, and the slot holds the error data
-            a_deliver  = d_snp_data || !d_valid_bit;
-            a_llc_read = !d_snp_data && d_valid_bit;
-            err_grant  = !d_snp_data && !d_valid_bit;
-            a_grant    = err_grant ? `HYL_GRANT_NONE : snp_grant;
+            a_deliver  = d_snp_data;
+            a_llc_read = !d_snp_data;
+            a_grant    = snp_grant;
             pmode      = snp_pmode;
             if (is_read_shared && d_snp_data && d_snp_dirty) begin
               a_llc_write = 1'b1;
               a_tag_write = 1'b1;
-              a_tag_new   = !d_valid_bit;
               a_tag_valid = 1'b1;
               a_tag_dirty = 1'b1;
             end
@@ -439,19 +457,6 @@ module hyl_filter_actions (
           a_tag_write = 1'b1;
           a_tag_valid = 1'b0;
           a_tag_dirty = 1'b0;
-        end else if (d_sf_state == `HYL_SF_REDO) begin
-          // A ReadShared whose dirty snoop data has gone to memory
-          a_act            = `HYL_ACT_GRANT;
-          a_commit         = 1'b1;
-          a_deliver        = 1'b1;
-          a_tag_write      = 1'b1;
-          a_tag_valid      = 1'b0;
-          a_tag_dirty      = 1'b0;
-          a_sf_write       = 1'b1;
-          a_sf_touch       = 1'b1;
-          a_sf_state_write = 1'b1;
-          a_grant          = shared_grant;
-          pmode            = shared_pmode;
         end else if (d_sf_state == `HYL_SF_EVICT) begin
           // The victim is settled: its dirty data either went to memory or
           // comes from this entry's slot into the victim's own LLC way
@@ -466,38 +471,45 @@ module hyl_filter_actions (
           a_way_sel        = `HYL_WAYSEL_HELD;
           a_sf_state_write = 1'b1;
           a_sf_state       = `HYL_SF_REDO;
+        end else if (own_snoop && (d_sf_state != `HYL_SF_REDO)) begin
+          // Own snoops of a miss, once a dirty line in its way has gone to
+          // memory. The way takes the line's tag as invalid, so that a dirty
+          // SnpShared answer can go to memory through it.
+          a_act               = `HYL_ACT_SNOOP;
+          a_tag_write         = 1'b1;
+          a_tag_new           = 1'b1;
+          a_tag_valid         = 1'b0;
+          a_tag_dirty         = 1'b0;
+          a_snoop             = 1'b1;
+          a_need_snpq         = 1'b1;
+          a_snp_targets       = own_targets;
+          a_snp_primary_valid = own_primary_valid;
+          a_snp_primary       = own_primary;
+          a_snp_primary_op    = own_primary_op;
+          a_snp_count         = own_count;
         end else begin
-          // Demand fill, then the request's own snoops or its grant
-          a_tag_write  = 1'b1;
-          a_tag_new    = 1'b1;
-          a_tag_valid  = !d_fill_err;
-          a_tag_dirty  = 1'b0;
-          a_llc_write  = !d_fill_err;
-          a_repl_valid = !d_fill_err;
-          a_repl_op    = `HYL_REPL_OP_FILL;
-          if (own_snoop) begin
-            // A ReadShared marks in comp_mode that the LLC did not hold its
-            // line, since it has no Comp to send
-            a_act               = `HYL_ACT_SNOOP;
-            a_snoop             = 1'b1;
-            a_need_snpq         = 1'b1;
-            a_comp              = upgrade_comp || is_read_shared;
-            a_snp_targets       = own_targets;
-            a_snp_primary_valid = own_primary_valid;
-            a_snp_primary       = own_primary;
-            a_snp_primary_op    = own_primary_op;
-            a_snp_count         = own_count;
+          // Demand fill and grant, which follows the snoop answers in REDO
+          a_act            = `HYL_ACT_GRANT;
+          a_commit         = 1'b1;
+          a_tag_write      = 1'b1;
+          a_tag_new        = 1'b1;
+          a_tag_valid      = !d_fill_err && !answer_sent;
+          a_tag_dirty      = 1'b0;
+          a_llc_write      = !d_fill_err && !answer_sent;
+          a_repl_valid     = !d_fill_err && !answer_sent;
+          a_repl_op        = `HYL_REPL_OP_FILL;
+          a_sf_write       = 1'b1;
+          a_sf_touch       = 1'b1;
+          a_sf_state_write = 1'b1;
+          a_comp           = upgrade_comp;
+          a_deliver        = !upgrade_comp;
+          err_grant        = !upgrade_comp && d_fill_err;
+          if (d_sf_state == `HYL_SF_REDO) begin
+            a_grant = err_grant ? `HYL_GRANT_NONE : snp_grant;
+            pmode   = snp_pmode;
           end else begin
-            a_act            = `HYL_ACT_GRANT;
-            a_commit         = 1'b1;
-            a_sf_write       = 1'b1;
-            a_sf_touch       = 1'b1;
-            a_sf_state_write = 1'b1;
-            a_comp           = upgrade_comp;
-            a_deliver        = !upgrade_comp;
-            err_grant        = !upgrade_comp && d_fill_err;
-            a_grant          = err_grant ? `HYL_GRANT_NONE : now_grant;
-            pmode            = now_pmode;
+            a_grant = err_grant ? `HYL_GRANT_NONE : now_grant;
+            pmode   = now_pmode;
           end
         end
       end
@@ -513,6 +525,11 @@ module hyl_filter_actions (
           a_way_sel    = `HYL_WAYSEL_HELD;
           a_vict       = 1'b1;
           a_vict_dirty = 1'b1;
+        end else if (d_sf_state == `HYL_SF_REDO) begin
+          // Dirty SnpShared answer of a miss on its way to memory
+          a_tag_write = 1'b1;
+          a_tag_valid = 1'b0;
+          a_tag_dirty = 1'b1;
         end
       end
 
@@ -735,15 +752,18 @@ module hyl_filter_actions (
           a_sf_state_write = 1'b1;
         end
         if (!d_hit && !upgrade_comp) begin
-          // Fill the LLC first, so the snoops and the grant find the line
-          // there. An Upgrade of a present copy needs no data and fills nothing.
+          // A miss whose line cores hold reads no memory here. Its FILL pass
+          // sends their snoops, and memory is read only if none brings data.
+          // The snoops wait for that pass because a held FILL keeps its way,
+          // while a request pass held for a snoop queue place leaves its set's
+          // queue. An Upgrade of a present copy needs no data and fills nothing.
           if (!d_victim_found) begin
             park       = 1'b1;
             park_retry = 1'b1;
           end else begin
             a_act            = `HYL_ACT_MISS;
             a_lock           = 1'b1;
-            a_mem_read       = 1'b1;
+            a_mem_read       = !own_snoop;
             a_repl_valid     = 1'b1;
             a_repl_op        = `HYL_REPL_OP_VICTIM;
             a_vict           = d_vict_valid && d_vict_dirty;
