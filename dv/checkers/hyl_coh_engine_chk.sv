@@ -34,11 +34,32 @@ module hyl_coh_engine_chk (
     input logic                              d_sf_vict_at_fill,
     input logic                              d_sf_vict_excl,
     input logic                              a_need_wb,
-    input logic                              a_commit
+    input logic                              a_commit,
+    input logic [        `HYL_NUM_CORES-1:0] d_cv,
+    input logic                              d_excl,
+    input logic [           `HYL_CORE_W-1:0] d_fwd,
+    input logic                              d_sf_hit
 );
 
   localparam logic [`HYL_ACT_W-1:0] ACT_SNOOP = 3'd3;
   localparam logic [`HYL_ACT_W-1:0] ACT_MISS = 3'd4;
+
+  // Holders that the transaction table snoops before any fallback, from the
+  // filter's presence (never set in the inclusive build, whose misses have
+  // no holders)
+  logic [`HYL_NUM_CORES-1:0] requester;
+  logic [`HYL_NUM_CORES-1:0] others;
+  logic core_read;
+  logic must_snoop;
+  always_comb begin
+    requester = (d_agent < `HYL_NUM_CORES) ? (`HYL_NUM_CORES'(1) << d_agent) : '0;
+    others = d_sf_hit ? (d_cv & ~requester) : '0;
+    core_read = (d_agent < `HYL_NUM_CORES) && ((d_op == `HYL_REQ_READ_SHARED) ||
+        (d_op == `HYL_REQ_READ_UNIQUE) || (d_op == `HYL_REQ_UPGRADE));
+    if (d_op == `HYL_REQ_READ_SHARED) must_snoop = (d_excl && (others != '0)) || others[d_fwd];
+    else if (d_op == `HYL_REQ_UPGRADE) must_snoop = (others != '0) && !(d_sf_hit && d_cv[d_agent]);
+    else must_snoop = others != '0;
+  end
 
   a_reserved_take :
   assert property (@(posedge clk) disable iff (rst) snpq_take |-> snpq_avail)
@@ -103,6 +124,13 @@ module hyl_coh_engine_chk (
   assert property (@(posedge clk) disable iff (rst) (a_need_wb || a_need_snpq) |-> !a_commit)
   else $error("hyl_coh_engine: a pass that can be held carries a commit");
 
+  // A core's read reads memory only as the fallback of the SNPDONE pass
+  // that follows its own snoops
+  a_snoop_before_memory :
+  assert property (@(posedge clk) disable iff (rst)
+      a_mem_read && core_read && must_snoop |-> d_kind == `HYL_PASS_SNPDONE)
+  else $error("hyl_coh_engine: memory read of a line that cores hold, before their snoops");
+
   a_victim_in_miss :
   assert property (@(posedge clk) disable iff (rst) a_vict |-> (a_act == ACT_MISS))
   else $error("hyl_coh_engine: victim work outside a miss");
@@ -149,5 +177,50 @@ bind hyl_coh_engine hyl_coh_engine_chk u_hyl_coh_engine_chk (
     .d_sf_vict_at_fill(d_sf_vict_at_fill),
     .d_sf_vict_excl   (d_sf_vict_excl),
     .a_need_wb        (a_need_wb),
-    .a_commit         (a_commit)
+    .a_commit         (a_commit),
+    .d_cv             (d_cv),
+    .d_excl           (d_excl),
+    .d_fwd            (d_fwd),
+    .d_sf_hit         (d_sf_hit)
+);
+
+// The read events that the slice raises at request commits
+module hyl_read_events_chk #(
+    parameter NUM_IDS = 1 << `HYL_ID_W
+) (
+    input logic                 clk,
+    input logic                 rst,
+    input logic                 alloc_valid,
+    input logic [`HYL_ID_W-1:0] alloc_entry,
+    input logic [`HYL_ID_W-1:0] w_id,
+    input logic                 read_hit,
+    input logic                 read_miss
+);
+
+  // Entries that have counted since their allocation
+  logic [NUM_IDS-1:0] counted;
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      counted <= '0;
+    end else begin
+      if (read_hit || read_miss) counted[w_id] <= 1'b1;
+      if (alloc_valid) counted[alloc_entry] <= 1'b0;
+    end
+  end
+
+  a_read_event_once :
+  assert property (@(posedge clk) disable iff (rst)
+      read_hit || read_miss |-> !(read_hit && read_miss) && !counted[w_id])
+  else $error("hyl_slice: entry %0d counted in READ_HIT or READ_MISS twice", w_id);
+
+endmodule
+
+bind hyl_slice hyl_read_events_chk u_hyl_read_events_chk (
+    .clk        (clk),
+    .rst        (rst),
+    .alloc_valid(alloc_valid),
+    .alloc_entry(alloc_entry),
+    .w_id       (w_id),
+    .read_hit   (evt[`HYL_EVT_READ_HIT]),
+    .read_miss  (evt[`HYL_EVT_READ_MISS])
 );

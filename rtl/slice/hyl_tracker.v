@@ -544,7 +544,9 @@ module hyl_tracker #(
   // left the queue as its head or found it empty, so every waiter of the set
   // is younger and it chooses its way first. An entry that holds a writeback
   // buffer entry outside a victim phase is a front entry, or its pass is not
-  // held back by the set's waiters anyway.
+  // held back by the set's waiters anyway. The head of the snoop queue passes
+  // as its set's head too, or it and the set's head could keep sending each
+  // other to the back of their queues.
   wire [NUM_IDS-1:0] e_held = e_wb_reserved & ~e_victim_phase;
   reg [NUM_IDS-1:0] e_set_member;
   reg [NUM_IDS-1:0] e_set_first;
@@ -552,7 +554,8 @@ module hyl_tracker #(
     for (i = 0; i < NUM_IDS; i = i + 1) begin
       e_set_member[i] = e_member[i] && (e_reason[i] == `HYL_WAIT_SET);
       e_set_first[i] = (e_set_member[i] && e_queue_head[i]) || e_held[i] ||
-          (e_front[i] && !e_set_member[i]);
+          (e_front[i] && !e_set_member[i]) ||
+          (e_member[i] && (e_reason[i] == `HYL_WAIT_SNPQ) && e_queue_head[i]);
     end
   end
   assign s1_set_head = e_set_first[s1_id];
