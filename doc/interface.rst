@@ -427,8 +427,7 @@ Further rules of the table:
   then sends those snoops. It reads memory only as the fallback, once every
   snoop response has come in without data, so a holder that sends data saves
   the memory read. Clean snoop data or the memory data fills the way. After
-  dirty snoop data the way is left invalid, by the two rules above. When the
-  way holds a dirty line, that line is sent to memory before the snoops.
+  dirty snoop data the way is left invalid, by the two rules above.
 - The inclusive build always allocates the LLC on a miss. The non-inclusive
   build allocates on demand misses and on WriteBacks from the exclusive owner.
   A WriteBack that misses the LLC takes its victim among the ways of
