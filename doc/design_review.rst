@@ -609,3 +609,33 @@ and pipeline models".
      - A test releases a WriteBack of another line of the set at a sweep of
        offsets around the owner's answer, under a one-way class mask.
      - ``t_readshared_way_writeback`` kills M039
+   * - 55
+     - Non-inclusive build. Core 1 holds X in M and the LLC does not hold X.
+       Core 2's ReadShared reads memory and fills X clean before it sends
+       SnpShared, so it waits a whole memory latency for data it then does
+       not use. The transaction table snoops the owner first and reads memory
+       only as the fallback. A ReadUnique with an owner or sharers and an
+       Upgrade whose requester's bit is clear did the same.
+     - specification deviation
+     - A miss whose filter entry shows holders that the table snoops takes
+       and locks its fill way and sends its snoops in the pass that decides
+       it. Snoop data is granted and fills the way, as dirty when SnpShared
+       returned it dirty, so the memory write of row 27 is no longer made.
+       Memory is read only when no snoop brings data, and a read error writes
+       the way invalid. A miss with nothing to snoop reads memory at once.
+     - ``t_noninc_owner_snoop_first``, ``make model`` (the non-inclusive
+       runs reach the owner's WriteBack crossing the miss, the owner's silent
+       drop, an Upgrade after a back-invalidation, an I/O write behind the
+       miss and a failed fallback read)
+   * - 56
+     - Non-inclusive build, snoop-first miss. Core 2's ReadUnique takes a
+       fill way and gets core 1's dirty data, so core 2 is granted M. Written
+       clean into the way, that data would leave a clean LLC copy that
+       memory does not hold.
+     - decided question
+     - The way is written invalid, since the specification writes no LLC copy
+       for an M grant. The model also ran with the way filled clean and found
+       no lost or stale data, because every read of the line snoops its M
+       holder first. That choice only adds a data array write.
+     - ``make model`` (``hyl_protocol-noninclusive`` with the way invalid,
+       ``hyl_protocol-noninclusive-mfill`` with it filled clean)

@@ -27,6 +27,20 @@ is refused. The home holds the LLC copy (valid, dirty, data), the presence
 transaction with its snoop count and data buffer. It decides by the
 transaction table of the specification.
 
+In the non-inclusive build a request can miss the LLC while its filter entry
+shows holders that the table snoops: an exclusive owner or the forwarder for
+ReadShared, and any other holder for ReadUnique and for an Upgrade whose
+requester's bit is clear. Such a request takes and locks its fill way in the
+step that starts it and sends its snoops instead of a memory read. Data that
+a snoop returns is granted and written into the way, as dirty when SnpShared
+returned it dirty. A ReadUnique that grants M leaves the way invalid, because
+the specification writes no LLC copy for that grant. When no snoop returns
+data (the holder dropped the line silently), the home reads memory, which may
+fail, and fills the way from it or writes it invalid. A request whose table
+snoops nobody reads memory at once. Because the RTL can also fill the way
+clean on an M grant, the constant ``M_GRANT_FILLS_CLEAN`` does that instead,
+and the ``mfill`` run checks it.
+
 The L2s load, store, read, upgrade, and evict both silently (S, E, F) and
 noisily (EvictClean, WriteBack). An L2 answers a snoop from its writeback
 buffer copy when the line is there. The bridge issues I/O reads, full writes
@@ -54,17 +68,18 @@ table of the specification on the state it finds when it starts. The walk
 itself (visits, repeated visits to locked ways, the tracker reservation) is
 not modeled, so a transaction can arrive at any point of the traffic.
 
-The model is run in three configurations per build. Every run has the core
-traffic and the back-invalidations, and two of them add an agent with fewer
-cores, because with three cores neither of them finished within five
-minutes:
+The model is run in three configurations per build, and the non-inclusive
+build has a fourth. Every run has the core traffic and the
+back-invalidations, and two of them add an agent with fewer cores, because
+with three cores neither of them finished within five minutes:
 
 ===============  =====  ===================================================
-Run              Cores  Added agent
+Run              Cores  Added agent or setting
 ===============  =====  ===================================================
 (base)           3      none
 ``io``           2      the I/O bridge
 ``maintenance``  2      the maintenance walker
+``mfill``        3      ``M_GRANT_FILLS_CLEAN``, non-inclusive build only
 ===============  =====  ===================================================
 
 Memory reads can fail at every point where the home reads memory. Data is
@@ -92,6 +107,8 @@ Clean and flush                        when a flush retires, memory holds the
 Every load sees the last write         every valid L2 copy is the newest version,
                                        and an I/O read returns it
 Clean LLC copy                         equals memory, except in a way being replaced
+                                       and, in the ``mfill`` run, while a dirty
+                                       copy is outside the LLC
 No deadlock                            from every state all transactions can finish
                                        (liveness), and no state without a successor
 =====================================  ==========================================
@@ -251,27 +268,27 @@ Results
 -------
 
 The counts and times below were measured by one run of ``make model`` after
-the retirement pick and the command-slot rule were added to the pipeline
-model. Each run had two threads and the runs went one at a time, while other
-jobs kept the eight cores busy (load average about 18), so the times are well
-above those of an idle machine. The whole of ``make model`` took 519 s,
-compilation included.
+the non-inclusive miss was changed to snoop first. Each run had two threads
+and the runs went one at a time, while other jobs kept the eight cores busy
+(load average about 20), so the times are well above those of an idle
+machine. The whole of ``make model`` took 402 s, compilation included.
 
-===================================================  ============  ========
-Run                                                  States        Time (s)
-===================================================  ============  ========
-Message model, inclusive                             116,943       9.0
-Message model, non-inclusive                         300,083       23.2
-Message model with I/O, inclusive                    88,955        4.7
-Message model with I/O, non-inclusive                208,795       11.5
-Message model with maintenance, inclusive            45,935        2.3
-Message model with maintenance, non-inclusive        104,223       4.7
-Credit model, inclusive                              620,502       25.4
-Credit model, non-inclusive                          547,346       21.1
-Pipeline model, inclusive                            589,804       65.5
-Pipeline model, non-inclusive                        578,953       70.2
-Pipeline model with two data banks, inclusive        587,127       102.5
-===================================================  ============  ========
+===================================================  ==========  ============  ========
+Run                                                  States      Rules fired   Time (s)
+===================================================  ==========  ============  ========
+Message model, inclusive                             116,943     356,127       5.7
+Message model, non-inclusive                         311,347     1,055,063     16.1
+Message model with I/O, inclusive                    88,955      270,418       3.2
+Message model with I/O, non-inclusive                215,709     707,038       8.9
+Message model with maintenance, inclusive            45,935      124,476       1.5
+Message model with maintenance, non-inclusive        107,538     312,437       4.9
+Message model, ``mfill``, non-inclusive              319,886     1,082,029     25.4
+Credit model, inclusive                              620,502     2,504,263     20.0
+Credit model, non-inclusive                          547,346     2,189,721     24.4
+Pipeline model, inclusive                            589,804     1,370,531     67.1
+Pipeline model, non-inclusive                        578,953     1,287,204     60.8
+Pipeline model with two data banks, inclusive        587,127     1,366,950     53.6
+===================================================  ==========  ============  ========
 
 In the non-inclusive message model a filter victim's dirty data waits in the
 writeback buffer entry until its home step, as in the RTL, which adds about a
@@ -280,17 +297,24 @@ waiting bound took the two pipeline runs from 375,820 and 342,500 states to
 559,278 and 547,929, and the retirement pick and the command ports took
 them to the counts above. With one data bank the command-slot rule never
 refuses a pick that the bank rule allows, because the held candidate's bank
-window always meets that of a pick with the same kind of command.
+window always meets that of a pick with the same kind of command. The
+snoop-first miss took the non-inclusive message model runs from 300,083,
+208,795 and 104,223 states to the counts above, and the inclusive runs did
+not change.
 
 ``make -C model old`` replays every superseded rule and expects the models to
 fail. Each of its twelve runs failed as expected, in 311 s in all, and each
 is a counterexample below. After the two-cycle arbiter was added, and again
 after the retirement pick and the command-slot rule were added, only its
-three pipeline runs were repeated, and each still failed as expected.
+three pipeline runs were repeated, and each still failed as expected. After
+the snoop-first miss was added, its eight message model runs were repeated
+(50 s), and each still failed as expected. The non-inclusive run of
+``OLD_WB_BUFFER_CLEAN`` now fails on a shorter trace through the snoop-first
+miss, given below.
 
-The new rules of the pipeline model were checked by planting a fault in a
-scratch copy of the model, one fault per copy, and the model failed on every
-copy.
+The new rules of the pipeline model and the snoop-first miss of the message
+model were checked by planting a fault in a scratch copy of the model, one
+fault per copy, and the model failed on every copy.
 
 .. list-table::
    :header-rows: 1
@@ -313,6 +337,19 @@ copy.
      - ``banks``
      - A fill on one set and an I/O commit on the other write the data array
        in consecutive cycles, and the command port assertion fails.
+   * - The snoop-first miss never reads memory. When no snoop returns data,
+       it grants from its fill way.
+     - non-inclusive
+     - A gets E and drops it silently, and another line's fill replaces the
+       line's LLC way. B's ReadShared snoops A, gets no data, and is granted
+       the fill way's old contents, which are also written into the way as
+       the clean LLC copy, so the clean copy no longer matches memory.
+   * - Dirty SnpShared data fills the way as clean.
+     - non-inclusive
+     - A gets E and stores, and the line's LLC way is replaced. B's
+       ReadShared snoops A, and A's dirty data is written into the fill way
+       as clean, so the clean copy no longer matches memory and the way's
+       next replacement would drop the newest data.
 
 Counterexamples
 ---------------
@@ -333,7 +370,10 @@ case in ``dv/tests/cases``.
      - A gets E, stores and sends WriteBack. The line is back-invalidated as a
        victim, and A answers SnpInv from its writeback buffer without the dirty
        flag. The home places no data and drops the WriteBack as stale, so the
-       newest data is lost.
+       newest data is lost. In the non-inclusive build the run now stops
+       earlier: the line's LLC way is replaced, B's ReadShared snoops A, and
+       A's answer from its writeback buffer is written into B's fill way as
+       clean while memory holds older data.
      - Snoop data from a writeback buffer carries the dirty flag.
      - ``model_wb_buffer_dirty_flag``
    * - ``OLD_SNPONCE_CHANGES_PRESENCE`` (inclusive)
@@ -464,15 +504,18 @@ specification states them.
 What the models leave out
 -------------------------
 
-The message model has one line, so it cannot show a fault that needs two
-lines or full buffers. It leaves out credits and buffer depths, the separate
-data channel (data travels with its header), the bridge's CompAck after an
-I/O read, ECC errors, memory write errors, and more than one I/O operation
-at a time. The I/O bridge and the maintenance walker are never in one run,
-and the runs that have them have two cores. With the I/O bridge and three
-cores, the non-inclusive run took 281 s on the shared machine even without
-the parallel memory read, which left no room. The walk of a maintenance
-operation is left out, and a clean or flush is one transaction on the line.
+The message model has one line, so it cannot show a fault that needs two lines
+or full buffers. For the snoop-first miss it has the fill way only as a lock
+on the line's own fill. The line that the way held, its writeback, and the
+order between reading that line out and writing the fill are left out. It
+leaves out credits and buffer depths, the separate data channel (data travels
+with its header), the bridge's CompAck after an I/O read, ECC errors, memory
+write errors, and more than one I/O operation at a time. The I/O bridge and
+the maintenance walker are never in one run, and the runs that have them have
+two cores. With the I/O bridge and three cores, the non-inclusive run took
+281 s on the shared machine even without the parallel memory read, which left
+no room. The walk of a maintenance operation is left out, and a clean or flush
+is one transaction on the line.
 
 The credit model leaves out data values, the F state, Upgrade, the I/O
 bridge, maintenance, memory read errors and the LLC contents. Each channel
