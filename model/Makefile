@@ -11,14 +11,13 @@ MODELS := hyl_protocol hyl_credits hyl_pipeline
 BUILDS := inclusive noninclusive
 RUNS := $(foreach m,$(MODELS),$(foreach b,$(BUILDS),$(m)-$(b))) \
   $(foreach b,$(BUILDS),hyl_protocol-$(b)-io hyl_protocol-$(b)-maintenance) \
-  hyl_protocol-noninclusive-mfill hyl_pipeline-inclusive-banks
+  hyl_pipeline-inclusive-banks
 
 # A run name is model-build or model-build-configuration, and each
 # configuration sets one constant of the model
 CONFIG_io := IO_RUN
 CONFIG_maintenance := MAINTENANCE_RUN
 CONFIG_banks := SPLIT_DATA_BANKS
-CONFIG_mfill := M_GRANT_FILLS_CLEAN
 
 # Superseded rules, each expected to fail, as model:build:rule or
 # model:build:rule:configuration

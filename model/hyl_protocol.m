@@ -12,10 +12,6 @@ const
   OLD_SNPONCE_BUFFER_ANSWERS_I : false;
   OLD_VICTIM_DATA_INTO_OWN_FILL_WAY : false;
 
-  -- Open choice of the non-inclusive snoop-first miss: a ReadUnique granted M
-  -- leaves its fill way invalid, or clean with the forwarded data when set
-  M_GRANT_FILLS_CLEAN : false;
-
   -- Run configurations. The I/O bridge and the maintenance walker each have
   -- a run of their own with two cores, because with three cores neither run
   -- finished its liveness check within five minutes.
@@ -314,19 +310,6 @@ begin
   endif;
 end;
 
--- A dirty copy in an L2, a writeback buffer, a message or the home buffer
-function DirtyCopyOutside() : boolean;
-begin
-  return (exists c : Core do
-            cache[c].state = C_M |
-            (cache[c].evict_valid & cache[c].evict_kind = EV_WRITEBACK) |
-            (!isundefined(up_response_channel[c].kind) & up_response_channel[c].kind = UR_SNOOP &
-             up_response_channel[c].has_data & up_response_channel[c].dirty) |
-            (!isundefined(read_data_channel[c].grant) & read_data_channel[c].grant = C_M)
-          end) |
-         (act.busy & act.buffer_valid & act.buffer_dirty);
-end;
-
 function Waiting() : boolean;
 begin
   return exists c : Core do act.waiting[c] end;
@@ -476,7 +459,8 @@ begin
   endswitch;
 
   -- A non-inclusive miss that snoops takes and locks its fill way now, and
-  -- reads memory only if no snoop brings data
+  -- reads memory only if no snoop brings data. Clean snoop data or the memory
+  -- data fills the way, and after dirty snoop data it stays invalid.
   if !INCLUSIVE & !llc_valid & Waiting() &
      (act.op = H_READ_SHARED | act.op = H_READ_UNIQUE) then
     act.fill_way := true;
@@ -1017,9 +1001,13 @@ ruleset read_error : boolean do
       else
         assert act.fill_way | !act.buffer_valid | llc_valid "snoop data without a way";
         if act.buffer_valid & dirty then
-          llc_valid := true;
-          llc_data := data;
-          llc_dirty := true;
+          if llc_valid then
+            llc_data := data;
+            llc_dirty := true;
+          else
+            assert !INCLUSIVE "inclusive sharer without an LLC copy";
+            memory := data;
+          endif;
         elsif !llc_valid then
           llc_valid := true;
           llc_dirty := false;
@@ -1044,7 +1032,7 @@ ruleset read_error : boolean do
         SendReadData(q, C_I, true, no_data);
       else
         assert act.fill_way | !act.buffer_valid | llc_valid "snoop data without a way";
-        if !llc_valid & (!dirty | M_GRANT_FILLS_CLEAN) then
+        if !llc_valid & !dirty then
           llc_valid := true;
           llc_dirty := false;
           llc_data := data;
@@ -1205,12 +1193,9 @@ invariant "every load sees the last write"
     Holds(c) -> cache[c].data = NEW
   end;
 
--- A way that is being replaced is exempt, because the replacement drops it.
--- A way filled clean with an M grant's data may be newer than memory while a
--- dirty copy is held or on its way home.
+-- A way that is being replaced is exempt, because the replacement drops it
 invariant "a clean LLC copy matches memory"
-  (llc_valid & !llc_dirty & !llc_victim & !(INCLUSIVE & act.busy & act.op = H_VICTIM) &
-   !(M_GRANT_FILLS_CLEAN & DirtyCopyOutside()))
+  (llc_valid & !llc_dirty & !llc_victim & !(INCLUSIVE & act.busy & act.op = H_VICTIM))
   -> llc_data = memory;
 
 -- The newest value must live in memory, a dirty LLC line, an M line or a
