@@ -618,24 +618,29 @@ and pipeline models".
        Upgrade whose requester's bit is clear did the same.
      - specification deviation
      - A miss whose filter entry shows holders that the table snoops takes
-       and locks its fill way and sends its snoops in the pass that decides
-       it. Snoop data is granted and fills the way, as dirty when SnpShared
-       returned it dirty, so the memory write of row 27 is no longer made.
-       Memory is read only when no snoop brings data, and a read error writes
-       the way invalid. A miss with nothing to snoop reads memory at once.
+       and locks its LLC way in its request pass, with the victim rules
+       unchanged, and queues no memory read. Its ``FILL`` pass writes the
+       line's tag into the way as invalid and sends the snoops. Clean snoop
+       data then fills the way. Only when no snoop brings data is memory
+       read, and that data fills the way, or a read error writes it invalid.
+       Dirty snoop data leaves the way invalid (row 56). A miss with nothing
+       to snoop reads memory at once.
      - ``t_noninc_owner_snoop_first``, ``make model`` (the non-inclusive
        runs reach the owner's WriteBack crossing the miss, the owner's silent
        drop, an Upgrade after a back-invalidation, an I/O write behind the
        miss and a failed fallback read)
    * - 56
-     - Non-inclusive build, snoop-first miss. Core 2's ReadUnique takes a
-       fill way and gets core 1's dirty data, so core 2 is granted M. Written
-       clean into the way, that data would leave a clean LLC copy that
-       memory does not hold.
+     - Non-inclusive build, snoop-first miss. Core 1 holds X in M and core
+       2's miss of X has taken a way. Core 2's ReadShared gets core 1's dirty
+       data, or its ReadUnique gets it and is granted M. Either could write
+       the data into the way, but the LLC did not hold X when the request
+       was decided.
      - decided question
-     - The way is written invalid, since the specification writes no LLC copy
-       for an M grant. The model also ran with the way filled clean and found
-       no lost or stale data, because every read of the line snoops its M
-       holder first. That choice only adds a data array write.
-     - ``make model`` (``hyl_protocol-noninclusive`` with the way invalid,
-       ``hyl_protocol-noninclusive-mfill`` with it filled clean)
+     - Dirty SnpShared data goes to memory through the writeback buffer and
+       the way stays invalid, as the table's rule asks for a line the LLC
+       does not hold. An M grant writes no LLC copy and also leaves the way
+       invalid. The model reports a clean LLC copy that memory does not hold
+       when either data is written into the way as clean. Written as dirty,
+       SnpShared data loses nothing, so only the table's rule excludes that.
+     - ``t_noninc_owner_snoop_first``, ``make model``
+       (``hyl_protocol-noninclusive``)

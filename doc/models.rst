@@ -31,15 +31,18 @@ In the non-inclusive build a request can miss the LLC while its filter entry
 shows holders that the table snoops: an exclusive owner or the forwarder for
 ReadShared, and any other holder for ReadUnique and for an Upgrade whose
 requester's bit is clear. Such a request takes and locks its fill way in the
-step that starts it and sends its snoops instead of a memory read. Data that
-a snoop returns is granted and written into the way, as dirty when SnpShared
-returned it dirty. A ReadUnique that grants M leaves the way invalid, because
-the specification writes no LLC copy for that grant. When no snoop returns
-data (the holder dropped the line silently), the home reads memory, which may
-fail, and fills the way from it or writes it invalid. A request whose table
-snoops nobody reads memory at once. Because the RTL can also fill the way
-clean on an M grant, the constant ``M_GRANT_FILLS_CLEAN`` does that instead,
-and the ``mfill`` run checks it.
+step that starts it and sends its snoops instead of a memory read. Clean
+snoop data is granted and fills the way. Dirty SnpShared data goes to
+memory, as for any ReadShared whose line the LLC does not hold, and a
+ReadUnique that grants M writes no LLC copy, so after dirty data the way
+stays invalid. When no snoop returns data (the holder dropped the line
+silently), the home reads memory, which may fail, and fills the way from it
+or writes it invalid. A request whose table snoops nobody reads memory at
+once. The RTL spreads this over several passes. Its request pass takes the
+way, a ``FILL`` pass writes the line's tag into it as invalid and sends the
+snoops, and dirty SnpShared data reaches memory through the writeback
+buffer. The model does each of these in one step, because the line stays
+with the request in between.
 
 The L2s load, store, read, upgrade, and evict both silently (S, E, F) and
 noisily (EvictClean, WriteBack). An L2 answers a snoop from its writeback
@@ -68,18 +71,17 @@ table of the specification on the state it finds when it starts. The walk
 itself (visits, repeated visits to locked ways, the tracker reservation) is
 not modeled, so a transaction can arrive at any point of the traffic.
 
-The model is run in three configurations per build, and the non-inclusive
-build has a fourth. Every run has the core traffic and the
-back-invalidations, and two of them add an agent with fewer cores, because
-with three cores neither of them finished within five minutes:
+The model is run in three configurations per build. Every run has the core
+traffic and the back-invalidations, and two of them add an agent with fewer
+cores, because with three cores neither of them finished within five
+minutes:
 
 ===============  =====  ===================================================
-Run              Cores  Added agent or setting
+Run              Cores  Added agent
 ===============  =====  ===================================================
 (base)           3      none
 ``io``           2      the I/O bridge
 ``maintenance``  2      the maintenance walker
-``mfill``        3      ``M_GRANT_FILLS_CLEAN``, non-inclusive build only
 ===============  =====  ===================================================
 
 Memory reads can fail at every point where the home reads memory. Data is
@@ -107,8 +109,6 @@ Clean and flush                        when a flush retires, memory holds the
 Every load sees the last write         every valid L2 copy is the newest version,
                                        and an I/O read returns it
 Clean LLC copy                         equals memory, except in a way being replaced
-                                       and, in the ``mfill`` run, while a dirty
-                                       copy is outside the LLC
 No deadlock                            from every state all transactions can finish
                                        (liveness), and no state without a successor
 =====================================  ==========================================
@@ -268,26 +268,26 @@ Results
 -------
 
 The counts and times below were measured by one run of ``make model`` after
-the non-inclusive miss was changed to snoop first. Each run had two threads
-and the runs went one at a time, while other jobs kept the eight cores busy
-(load average about 20), so the times are well above those of an idle
-machine. The whole of ``make model`` took 402 s, compilation included.
+the non-inclusive miss was changed to snoop first and to leave its way
+invalid after dirty snoop data. Each run had two threads and the runs went
+one at a time, while other jobs kept the eight cores busy (load average
+about 19), so the times are well above those of an idle machine. The whole
+of ``make model`` took 407 s, compilation included.
 
 ===================================================  ==========  ============  ========
 Run                                                  States      Rules fired   Time (s)
 ===================================================  ==========  ============  ========
-Message model, inclusive                             116,943     356,127       5.7
-Message model, non-inclusive                         311,347     1,055,063     16.1
-Message model with I/O, inclusive                    88,955      270,418       3.2
+Message model, inclusive                             116,943     356,127       6.4
+Message model, non-inclusive                         311,347     1,055,063     20.6
+Message model with I/O, inclusive                    88,955      270,418       3.3
 Message model with I/O, non-inclusive                215,709     707,038       8.9
 Message model with maintenance, inclusive            45,935      124,476       1.5
-Message model with maintenance, non-inclusive        107,538     312,437       4.9
-Message model, ``mfill``, non-inclusive              319,886     1,082,029     25.4
-Credit model, inclusive                              620,502     2,504,263     20.0
-Credit model, non-inclusive                          547,346     2,189,721     24.4
-Pipeline model, inclusive                            589,804     1,370,531     67.1
-Pipeline model, non-inclusive                        578,953     1,287,204     60.8
-Pipeline model with two data banks, inclusive        587,127     1,366,950     53.6
+Message model with maintenance, non-inclusive        106,823     310,620       4.0
+Credit model, inclusive                              620,502     2,504,263     27.3
+Credit model, non-inclusive                          547,346     2,189,721     25.2
+Pipeline model, inclusive                            589,804     1,370,531     66.1
+Pipeline model, non-inclusive                        578,953     1,287,204     64.6
+Pipeline model with two data banks, inclusive        587,127     1,366,950     66.6
 ===================================================  ==========  ============  ========
 
 In the non-inclusive message model a filter victim's dirty data waits in the
@@ -300,7 +300,9 @@ refuses a pick that the bank rule allows, because the held candidate's bank
 window always meets that of a pick with the same kind of command. The
 snoop-first miss took the non-inclusive message model runs from 300,083,
 208,795 and 104,223 states to the counts above, and the inclusive runs did
-not change.
+not change. A first version of it wrote dirty SnpShared data into the way as
+dirty, and that version reached the same counts in the base and I/O runs
+and 107,538 states with maintenance.
 
 ``make -C model old`` replays every superseded rule and expects the models to
 fail. Each of its twelve runs failed as expected, in 311 s in all, and each
@@ -308,9 +310,10 @@ is a counterexample below. After the two-cycle arbiter was added, and again
 after the retirement pick and the command-slot rule were added, only its
 three pipeline runs were repeated, and each still failed as expected. After
 the snoop-first miss was added, its eight message model runs were repeated
-(50 s), and each still failed as expected. The non-inclusive run of
-``OLD_WB_BUFFER_CLEAN`` now fails on a shorter trace through the snoop-first
-miss, given below.
+(54 s), and each still failed as expected. The non-inclusive run of
+``OLD_WB_BUFFER_CLEAN`` can now also stop on a second trace, through the
+snoop-first miss, because which error two threads reach first varies from
+run to run. Both traces are given below.
 
 The new rules of the pipeline model and the snoop-first miss of the message
 model were checked by planting a fault in a scratch copy of the model, one
@@ -344,12 +347,24 @@ fault per copy, and the model failed on every copy.
        line's LLC way. B's ReadShared snoops A, gets no data, and is granted
        the fill way's old contents, which are also written into the way as
        the clean LLC copy, so the clean copy no longer matches memory.
-   * - Dirty SnpShared data fills the way as clean.
+   * - Dirty SnpShared data fills the way as clean and is not written to
+       memory.
      - non-inclusive
      - A gets E and stores, and the line's LLC way is replaced. B's
        ReadShared snoops A, and A's dirty data is written into the fill way
        as clean, so the clean copy no longer matches memory and the way's
        next replacement would drop the newest data.
+   * - A ReadUnique that grants M fills the way clean.
+     - non-inclusive
+     - A gets E and stores, and the line's LLC way is replaced. B's
+       ReadUnique snoops A, is granted M with A's dirty data, and the data
+       is also written into the fill way as clean, so the clean copy no
+       longer matches memory.
+
+Writing dirty SnpShared data into the way as dirty, in a fourth copy, loses
+no data and passes. The model therefore catches a clean fill after an M
+grant, but not a dirty fill after SnpShared data, where the specification's
+rule and not correctness decides.
 
 Counterexamples
 ---------------
@@ -370,10 +385,10 @@ case in ``dv/tests/cases``.
      - A gets E, stores and sends WriteBack. The line is back-invalidated as a
        victim, and A answers SnpInv from its writeback buffer without the dirty
        flag. The home places no data and drops the WriteBack as stale, so the
-       newest data is lost. In the non-inclusive build the run now stops
-       earlier: the line's LLC way is replaced, B's ReadShared snoops A, and
-       A's answer from its writeback buffer is written into B's fill way as
-       clean while memory holds older data.
+       newest data is lost. In the non-inclusive build the run can also
+       stop on a second trace: the line's LLC way is replaced, B's
+       ReadShared snoops A, and A's answer from its writeback buffer fills
+       B's way as clean while memory holds older data.
      - Snoop data from a writeback buffer carries the dirty flag.
      - ``model_wb_buffer_dirty_flag``
    * - ``OLD_SNPONCE_CHANGES_PRESENCE`` (inclusive)
@@ -506,16 +521,17 @@ What the models leave out
 
 The message model has one line, so it cannot show a fault that needs two lines
 or full buffers. For the snoop-first miss it has the fill way only as a lock
-on the line's own fill. The line that the way held, its writeback, and the
-order between reading that line out and writing the fill are left out. It
-leaves out credits and buffer depths, the separate data channel (data travels
-with its header), the bridge's CompAck after an I/O read, ECC errors, memory
-write errors, and more than one I/O operation at a time. The I/O bridge and
-the maintenance walker are never in one run, and the runs that have them have
-two cores. With the I/O bridge and three cores, the non-inclusive run took
-281 s on the shared machine even without the parallel memory read, which left
-no room. The walk of a maintenance operation is left out, and a clean or flush
-is one transaction on the line.
+on the line's own fill. The line that the way held, its writeback to memory
+before the snoops, and the path of dirty SnpShared data through the way and
+the writeback buffer are left out. It leaves out credits and buffer depths,
+the separate data channel (data travels with its header), the bridge's CompAck
+after an I/O read, ECC errors, memory write errors, and more than one I/O
+operation at a time. The I/O bridge and the maintenance walker are never in
+one run, and the runs that have them have two cores. With the I/O bridge and
+three cores, the non-inclusive run took 281 s on the shared machine even
+without the parallel memory read, which left no room. The walk of a
+maintenance operation is left out, and a clean or flush is one transaction on
+the line.
 
 The credit model leaves out data values, the F state, Upgrade, the I/O
 bridge, maintenance, memory read errors and the LLC contents. Each channel
