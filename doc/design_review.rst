@@ -609,3 +609,38 @@ and pipeline models".
      - A test releases a WriteBack of another line of the set at a sweep of
        offsets around the owner's answer, under a one-way class mask.
      - ``t_readshared_way_writeback`` kills M039
+   * - 55
+     - Non-inclusive build. Core 1 holds X in M and the LLC does not hold X.
+       Core 2's ReadShared reads memory and fills X clean before it sends
+       SnpShared, so it waits a whole memory latency for data it then does
+       not use. The transaction table snoops the owner first and reads memory
+       only as the fallback. A ReadUnique with an owner or sharers and an
+       Upgrade whose requester's bit is clear did the same.
+     - specification deviation
+     - A miss whose filter entry shows holders that the table snoops takes
+       and locks its LLC way in its request pass, with the victim rules
+       unchanged, and queues no memory read. Its ``FILL`` pass writes the
+       line's tag into the way as invalid and sends the snoops. Clean snoop
+       data then fills the way. Only when no snoop brings data is memory
+       read, and that data fills the way, or a read error writes it invalid.
+       Dirty snoop data leaves the way invalid (row 56). A miss with nothing
+       to snoop reads memory at once.
+     - ``t_noninc_owner_snoop_first``, ``make model`` (the non-inclusive
+       runs reach the owner's WriteBack crossing the miss, the owner's silent
+       drop, an Upgrade after a back-invalidation, an I/O write behind the
+       miss and a failed fallback read)
+   * - 56
+     - Non-inclusive build, snoop-first miss. Core 1 holds X in M and core
+       2's miss of X has taken a way. Core 2's ReadShared gets core 1's dirty
+       data, or its ReadUnique gets it and is granted M. Either could write
+       the data into the way, but the LLC did not hold X when the request
+       was decided.
+     - decided question
+     - Dirty SnpShared data goes to memory through the writeback buffer and
+       the way stays invalid, as the table's rule asks for a line the LLC
+       does not hold. An M grant writes no LLC copy and also leaves the way
+       invalid. The model reports a clean LLC copy that memory does not hold
+       when either data is written into the way as clean. Written as dirty,
+       SnpShared data loses nothing, so only the table's rule excludes that.
+     - ``t_noninc_owner_snoop_first``, ``make model``
+       (``hyl_protocol-noninclusive``)

@@ -125,6 +125,7 @@ type
     buffer_data : Value;
     ordered : boolean;
     own_fill : boolean;
+    fill_way : boolean;
   end;
 
 var
@@ -290,6 +291,7 @@ begin
   act.buffer_valid := false;
   act.ordered := false;
   act.own_fill := false;
+  act.fill_way := false;
 end;
 
 -- Dirty snoop data of a filter victim or an I/O write goes to the LLC when the
@@ -326,6 +328,7 @@ begin
   act.buffer_valid := false;
   act.ordered := false;
   act.own_fill := false;
+  act.fill_way := false;
   for c : Core do
     act.waiting[c] := false;
   end;
@@ -454,6 +457,14 @@ begin
       Retire();
     endif;
   endswitch;
+
+  -- A non-inclusive miss that snoops takes and locks its fill way now, and
+  -- reads memory only if no snoop brings data. Clean snoop data or the memory
+  -- data fills the way, and after dirty snoop data it stays invalid.
+  if !INCLUSIVE & !llc_valid & Waiting() &
+     (act.op = H_READ_SHARED | act.op = H_READ_UNIQUE) then
+    act.fill_way := true;
+  endif;
 end;
 
 function NeedsMemory() : boolean;
@@ -910,6 +921,7 @@ ruleset own_way : boolean do
     act.buffer_valid := false;
     act.ordered := false;
     act.own_fill := own_way;
+    act.fill_way := false;
     for c : Core do
       act.waiting[c] := false;
     end;
@@ -987,6 +999,7 @@ ruleset read_error : boolean do
       if read_error then
         SendReadData(q, C_I, true, no_data);
       else
+        assert act.fill_way | !act.buffer_valid | llc_valid "snoop data without a way";
         if act.buffer_valid & dirty then
           if llc_valid then
             llc_data := data;
@@ -995,7 +1008,7 @@ ruleset read_error : boolean do
             assert !INCLUSIVE "inclusive sharer without an LLC copy";
             memory := data;
           endif;
-        elsif !act.buffer_valid & !llc_valid then
+        elsif !llc_valid then
           llc_valid := true;
           llc_dirty := false;
           llc_data := data;
@@ -1018,7 +1031,8 @@ ruleset read_error : boolean do
       if read_error then
         SendReadData(q, C_I, true, no_data);
       else
-        if !act.buffer_valid & !llc_valid then
+        assert act.fill_way | !act.buffer_valid | llc_valid "snoop data without a way";
+        if !llc_valid & !dirty then
           llc_valid := true;
           llc_dirty := false;
           llc_data := data;
