@@ -23,11 +23,11 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan. The non-inclusive slice has about a third more cells around
-# the same data macros, and at 45% its global route overflowed in the
-# channel between the data banks and the fill buffer, so it gets a larger
-# core.
+# the same data macros. At 45% its global route overflowed in the channel
+# between the data banks and the fill buffer, and at 40% detailed routing
+# left shorts near that channel, so it gets a larger core.
 SLICE_BUILD ?= inc
-export CORE_UTILIZATION = $(if $(filter noninc,$(SLICE_BUILD)),40,45)
+export CORE_UTILIZATION = $(if $(filter noninc,$(SLICE_BUILD)),36,45)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.55
