@@ -644,3 +644,58 @@ and pipeline models".
        SnpShared data loses nothing, so only the table's rule excludes that.
      - ``t_noninc_owner_snoop_first``, ``make model``
        (``hyl_protocol-noninclusive``)
+   * - 57
+     - Reset is held for four cycles with no ECC error in the run. ECC_LOG[s]
+       then reads VALID clear but ROW and BANK as they powered up (X in a
+       four-state simulation), against its reset value of 0.
+     - register value
+     - ROW and BANK reset with the rest of the log.
+     - ``t_reset_regs`` (random initial state, compare that fails on X),
+       ``tb_apb_regs``
+   * - 58
+     - Non-inclusive build. A request's first pass back-invalidates a filter
+       victim held exclusive outside the LLC and counts a miss, finds no free
+       way once the victim is settled and parks, and its wake-up pass decides
+       the miss again and counts a second time.
+     - counter value
+     - READ_HIT and READ_MISS pulse at the request's commit, with the
+       lookup of that pass, so each request counts once in both builds.
+     - ``t_read_events_once``, the slice checker's ``a_read_event_once``
+   * - 59
+     - Dirty streams whose lines of one set and slice share PA[21:16] (a
+       column walk with a power-of-two pitch). The pending-write list kept
+       line bits [15:0], so a miss matched the write of its own dirty victim
+       and waited for that write's response, and every read behind it in
+       decision order waited too, down to 30% of the memory ports.
+     - performance
+     - The list keeps a 16-bit fold of the whole line in the same flops, and
+       every compare uses the same fold, so lines of one set match only when
+       their tags differ by a fold of zero.
+     - ``t_stream_dirty_stride``, ``tb_mem_handler``, ``make formal``
+       (``hyl_mem_handler@safety``)
+   * - 60
+     - A waiter of a set leaves its set's queue for a writeback buffer entry
+       (or a snoop queue place), finds its way taken when it has the entry
+       and parks on the set again at the tail, behind a younger miss of
+       another class that parked meanwhile. The younger miss takes the next
+       free way first.
+     - ordering
+     - Such a waiter becomes a front entry of its set, kept in two spare
+       codes of the entry state, and rejoins the set's queue behind the other
+       front entries and ahead of every other waiter. A younger waiter that
+       needs neither resource can still take a way while the older one waits
+       (listed in the README's known issues).
+     - ``t_order_wb_rejoin_age``, ``t_order_set_rejoin_young``,
+       ``t_order_snpq_set_class``
+   * - 61
+     - Layout of one slice. The port delays counted from the clock port while
+       the slice's registers see the clock after its tree (over 500 ps at the
+       slow corner), so repair padded nearly every input for hold (28,729
+       hold buffers in the non-inclusive slice), and the padding stayed in
+       the input's setup path, whose reported slack then overstated the real
+       one by the insertion delay.
+     - timing sign-off
+     - Every port delay counts from the clock pin of one register of the
+       slice, so it follows the built tree at each corner. Sign-off reports
+       the tree's latency and the hold buffers.
+     - ``make pnr-all`` (Hauyne LLC layout, "Results")

@@ -255,16 +255,13 @@ The bound checkers check the same promises in simulation where they can
 Results
 -------
 
-On the release RTL ``make formal`` ran all 37 tasks at a load average of 17
-to 19, and 36 of them passed. ``hyl_io_read@order`` hit its 600 s limit
-after about 160 s of processor time, because the limit is wall time, and the
-fabric's upstream data class took 428 s. Run alone with ``make formal
-FORMAL_TASKS=hyl_io_read@order``, the task hit the limit again at a load
-near 15 and then passed in 138.8 s on a quiet machine. On the RTL before the
-last two changes of the release (the shared memory read completion register
-and the head test on request passes), all 37 had passed in 5 min 14 s, two at
-a time beside a synthesis run, with the I/O read order proof the longest at
-95.0 s.
+On the current RTL ``make formal`` ran all 37 tasks, four at a time on a
+machine where a layout run used four more cores, and all 37 passed. The
+longest were ``hyl_io_read@order`` (61.8 s), the mutant proof of M035
+(59.9 s) and that of M048 (50.2 s). On the release RTL before it, at a load
+average of 17 to 19, ``hyl_io_read@order`` had hit its 600 s limit after
+about 160 s of processor time, because the limit is wall time, and it passed
+in 138.8 s when run alone on a quiet machine.
 
 The table below comes from an earlier run of each task on its own, one task
 at a time, with ``report.sh`` as the make runs it. An ``smtbmc`` prove task
@@ -301,7 +298,7 @@ fabric, the read-data bound, both memory handler tasks and the cheap covers)
 and three of the mutant proofs (M021, M027 and M038). After the coherence
 engine's proof was added, one run with the default two jobs passed all 28 in
 2 min 51 s, make's own start included, while other work kept the load
-average near 41 on eight cores. On the release RTL it passed 28 of 28 as part
+average near 41 on eight cores. On the current RTL it passed 28 of 28 as part
 of the test command. It is meant for CI, and the whole set for
 runs outside it. The cover tasks show reachability within the depth given.
 

@@ -61,6 +61,18 @@ Inputs         500 ps    50 ps
 Outputs        500 ps    -50 ps
 =============  ========  ========
 
+The port delays count from the clock as the slice's registers see it, not
+from the clock port. In the full design the far register hangs on the same
+clock tree as the slice's own, so its clock arrives after the same insertion
+delay. The constraints name the clock pin of the netlist's first register as
+the reference pin of every port delay, so the delays follow the built tree at
+each corner, and before the tree is built they count from the ideal clock.
+Counted from the clock port instead, every input path would need hold
+padding as long as the whole insertion delay (about 260 to 580 ps at the
+slow corner), and that padding would also sit in its setup path. The spread
+of the tree's leaves around the reference leaf is left to the port delays'
+margins, and sign-off reports the tree's shortest and longest latency.
+
 The reset is synchronous and is timed as data. There are no timing
 exceptions. The slow corner is the platform's WC (SS cells, 0.63 V, 100 C)
 and the fast corner is BC (FF cells, 0.77 V, 25 C). The macros have a single
@@ -76,12 +88,12 @@ Flow
    and the list of the macros in that netlist (``macros.txt``).
 2. The stock OpenROAD-flow-scripts from that netlist to a routed and filled
    design, with ``syn/config.mk`` (45% core utilization in the inclusive
-   build and 40% in the non-inclusive one, placement density 0.55, a 2 um
+   build and 36% in the non-inclusive one, placement density 0.55, a 2 um
    macro halo).
 3. ``syn/pnr_signoff.tcl`` on the final database with its extracted
-   parasitics. It writes setup and hold slack at each corner, the count of
-   signal nets without wires and the router's design rule check to
-   ``signoff.txt``.
+   parasitics. It writes setup and hold slack and the clock tree's shortest
+   and longest latency at each corner, the hold buffers, the count of signal
+   nets without wires and the router's design rule check to ``signoff.txt``.
 4. An equivalence check of the routed netlist (``6_final.v``) against the RTL.
 5. ``tb_slice_reset`` on the synthesized and on the routed netlist, four-state
    from X, with the kit's cell models and the macro models. Reset is held for
@@ -96,54 +108,50 @@ from ``signoff.txt``.
 Results
 -------
 
-Measured on this RTL. ``make pnr-all`` ran both builds one after the other
-with 45% core utilization in each. The inclusive slice passed every check.
-The non-inclusive one failed in global routing: 2,286 nets had to cross the
-channel between the data bank macros and the fill buffer's macros at the die
-edge, where the router counted 1,753 tracks, and 2.2% of the die asked for
-more than detailed routing can fill (up to 145%). Its core utilization was
-then lowered to 40%, and ``make pnr PNR_BUILD=noninc`` passed every check.
-Both runs shared the machine with the regression and the coverage run (load
-average 11 to 19 on eight cores).
+Measured on this RTL and these constraints. ``make pnr-all`` ran both builds
+one after the other, the inclusive slice at 45% core utilization and the
+non-inclusive one at 40%, while the test suite ran beside it (load average
+about 16 to 18 on eight cores). The inclusive slice passed every check. The
+non-inclusive one stopped before sign-off: detailed routing left 270
+violations after its last round, near the channel between the data bank
+macros and the fill buffer's macros at the die edge, where global routing had
+reported its tightest area, and parasitic extraction then refused the layout
+for 202 shorts. Its core utilization was lowered to 36%, and ``make pnr
+PNR_BUILD=noninc`` passed every check on an otherwise free machine.
 
 ====================================  ==================  =====================
 Figure                                Inclusive           Non-inclusive
 ====================================  ==================  =====================
-Core utilization                      45%                 40%
-Cells after layout                    199,492             270,436
+Core utilization                      45%                 36%
+Cells after layout                    181,165             244,324
 Macros                                40                  40
-Cell area (um\ :sup:`2`)              43,587              53,066
+Cell area (um\ :sup:`2`)              42,007              50,857
 Setup at WC: WNS, TNS (ps)            0, 0                0, 0
-Setup at WC: worst slack (ps)         +213.1              +26.9
-Hold at WC: worst slack (ps)          +16.5               +18.2
-Setup at BC: worst slack (ps)         +944.4              +822.2
-Hold at BC: worst slack (ps)          +19.3               +7.6
-Signal nets                           203,392             274,350
+Setup at WC: worst slack (ps)         +524.6              +389.9
+Hold at WC: worst slack (ps)          +55.5               +46.9
+Setup at BC: worst slack (ps)         +1,208.5            +1,169.4
+Hold at BC: worst slack (ps)          +20.3               +11.5
+Clock latency at WC (ps)              283.7 to 578.0      258.9 to 532.4
+Clock latency at BC (ps)              175.0 to 345.4      160.2 to 322.5
+Hold buffers                          2,911               1,438
+Signal nets                           185,070             248,240
 Unrouted nets                         0                   0
 Design rule violations                0                   0
 Equivalence, routed netlist and RTL   Equivalent          Equivalent
 Reset from X, synthesized netlist     Outputs known       Outputs known
 Reset from X, routed netlist          Outputs known       Outputs known
-Run time of ``make pnr``              44 minutes          75 minutes
+Run time of ``make pnr``              14 minutes          6 minutes
 ====================================  ==================  =====================
 
-The inclusive setup slack rose from +88.6 ps on the RTL before the two-cycle
-pass arbitration to +213.1 ps, and the non-inclusive one fell from +79.0 ps
-to +26.9 ps on its larger core.
-
-Hold was the larger repair, with the hold buffers of the table above nearly
-all on input paths. The port delays count from the clock at the pin, while
-the registers see it after the clock tree, so an input path with a 50 ps
-minimum delay needs padding to meet hold. That
-padding is also why the worst setup paths start at an input. In the full
-design the fabric's registers sit on the same tree, so these figures are
-pessimistic for the inputs and optimistic for the outputs.
-
-The equivalence check lets an unknown value of the RTL stand for any value
-(``golden_x: dont_care``), and registers are matched by function, not by
-name. The tracker reads its 40-entry arrays with indexes that can pass the
-last entry, where the RTL gives x and the netlist whatever its logic gives,
-and the check would otherwise fail on those reads alone.
+With the port delays counted from a leaf of the tree, repair inserted 2,911
+and 1,438 hold buffers, where the earlier constraints, which counted from the
+clock port, had needed 17,858 and 28,729. The worst inclusive setup path at WC
+starts at an input, a snoop response flit, and ends in a tracker entry's
+state: its launch counts from the reference leaf at 561.9 ps and its capture
+register sees the clock at 539.0 ps. The worst non-inclusive one runs from
+the lookup's RRPV register to the DRRIP selector. Sign-off counts the hold
+buffers by the names that repair gives them, and the repair logs report the
+same totals.
 
 Gate-level test of the top
 --------------------------

@@ -43,16 +43,15 @@ the presence of private copies.
 | Build | Presence kept in | Metadata | Behaviour |
 |---|---|---|---|
 | Inclusive (`INCLUSIVE = 1`) | Every LLC tag: core-valid vector, exclusive bit and forwarder ID | 45 bits per LLC line | Every line a core holds is also in the LLC. An LLC victim that a core holds is back-invalidated with SnpInv while the miss reads memory. |
-| Non-inclusive (`INCLUSIVE = 0`) | A snoop filter of 1,024 sets of 12 ways per slice | 42 bits per filter entry, 33 per LLC line | The LLC is filled from L2 writebacks as well as from misses and may drop lines the cores still hold. A filter victim is back-invalidated while the miss reads memory, except in the one case under Known issues. |
+| Non-inclusive (`INCLUSIVE = 0`) | A snoop filter of 1,024 sets of 12 ways per slice | 42 bits per filter entry, 33 per LLC line | The LLC is filled from L2 writebacks as well as from misses and may drop lines the cores still hold. A miss whose line cores hold snoops them first and reads memory only when no snoop brings data. A filter victim is back-invalidated while the miss reads memory, except in the one case under Known issues. |
 
 Every figure in the results table names the make target that measured it.
 `make lint`, `make test`, `make elab`, `make mutants`, `make formal-quick`,
-`make regress`, `make pnr-all`, `make gate-test`, `make formal` and
-`make model` were run on this RTL. `make coverage` ran and failed on its
-build time-out, and `make synth` was last run on the RTL before the final
-two changes, so their rows give earlier figures. The full design does not
-meet the 2.5 ns clock in synthesis, and two order tests fail. These and the
-other open points are listed with their reasons under Known issues.
+`make formal`, `make pnr-all` and `make model` were run on this RTL.
+`make regress`, `make gate-test`, `make coverage` and `make synth` were not,
+so their rows give the figures of earlier RTL, as each row says. The full
+design does not meet the 2.5 ns clock in synthesis. This and the other open
+points are listed with their reasons under Known issues.
 
 ## Features
 
@@ -147,11 +146,10 @@ folder after every run. Each build and run has a wall-clock limit of
 testbench's cycle watchdog.
 
 On this RTL the test command, run as the CI script runs it on a clean clone
-with an empty home folder, passed in 36.3 minutes on a free machine with all
-eight cores: lint, the 257 tests (253 passed and the four runs of the two
-order tests under Known issues failed as expected), elab, the 102 mutant
-rows (97 killed, the five proved rows survived) and formal-quick (28 of 28).
-That is over the 30 minutes the command aims at (see Known issues).
+with an empty home folder, passed in 17.5 minutes on eight cores, while a
+layout run used four of them: lint, the 272 tests (all passed), elab, the
+100 mutant rows (95 killed, the five proved rows survived) and formal-quick
+(28 of 28).
 
 Outside CI, `make regress` runs every random test on 50 seeds of 100,000
 cycles in both builds, `make model` runs the Murphi models (it needs the
@@ -173,6 +171,7 @@ runs each step.
 | Uniform hits while a whole-cache clean runs | 80% | 91.9% inclusive, 92.0% non-inclusive | `make test` (t_maint_uniform_hits) |
 | Streaming misses, clean victims, share of both memory ports, with every class mask at its reset value | 85% | 94.0%, both builds | `make test` (t_stream_clean) |
 | Streaming misses, dirty victims, with every class mask at its reset value | 85% | 89.9% inclusive, 85.6% non-inclusive | `make test` (t_stream_dirty) |
+| Streaming misses, dirty victims, every line of a set and slice with the same PA[21:16], five draws with eight ways or all 16 | 85% | 89.3% to 91.0% inclusive, 87.8% to 91.1% non-inclusive | `make test` (t_stream_dirty_stride) |
 | Uniform hits with every clean eviction noisy | 80% | 82.7%, both builds | `make test` (t_compack_class) |
 | One slice sending hits to all eight cores, lines per cycle | none set (the test fails below 0.45) | 0.500, both builds | `make test` (t_ddat_fanout) |
 | Hits at about half of the ports' bandwidth, first-beat latency | none set | mean 17.9 cycles inclusive and 18.0 non-inclusive, worst 42 and 44 | `make test` (t_ddat_latency) |
@@ -180,21 +179,21 @@ runs each step.
 | I/O reads, stream of full-line bursts, bytes per cycle | none set | 7.84 (24.5% of the port), both builds | `make test` (t_io_bandwidth) |
 | I/O writes, stream of full-line bursts, bytes per cycle | none set | 11.70 (36.6% of the port), both builds | `make test` (t_io_bandwidth) |
 | Flush under CompAcks in 43 to 47% of a slice's cycles, worst retirement | the specification's retirement bound (16,640 cycles in the test) | 384 cycles inclusive, 457 non-inclusive | `make test` (t_maint_flush_ackstorm) |
-| All traffic in one tag bank, WriteBacks and fills among reads, worst retirement | the specification's retirement bound (26,560 cycles in the test) | 814 cycles inclusive, 1,272 non-inclusive | `make test` (t_one_tag_bank) |
-| Whole-cache flush under saturating core and I/O traffic, cycles | the specification's walk bound (17.3 M inclusive, 30.8 M non-inclusive in the test) | 68,638 inclusive, 120,438 non-inclusive | `make test` (t_maint_flush_saturated) |
+| All traffic in one tag bank, WriteBacks and fills among reads, worst retirement | the specification's retirement bound (26,560 cycles in the test) | 728 cycles inclusive, 967 non-inclusive | `make test` (t_one_tag_bank) |
+| Whole-cache flush under saturating core and I/O traffic, cycles | the specification's walk bound (17.3 M inclusive, 30.8 M non-inclusive in the test) | 68,568 inclusive, 120,438 non-inclusive | `make test` (t_maint_flush_saturated) |
 | One-line range flush under traffic, from the start write to the interrupt, memory latency fixed at 40 cycles | none set | 73 inclusive, 74 non-inclusive | `make test` (t_maint_range_addr) |
-| Random regression, three tests, 50 seeds of 100,000 cycles in each build | every run passes | 300 of 300 runs pass (seeds 1001 to 1050), 152 minutes on four jobs; the round-robin checker's wait check for late-pointer arbiters was added after these runs | `make regress` |
-| Proofs | every task decides and passes | 36 of 37 passed in one run at a load average of 17 to 19, where hyl_io_read@order hit the 600 s limit; run alone it hit the limit again at a load near 15 and then passed in 138.8 s on a quiet machine | `make formal`, `make formal FORMAL_TASKS=hyl_io_read@order` |
+| Random regression, three tests, 50 seeds of 100,000 cycles in each build | every run passes | 300 of 300 runs pass (seeds 1001 to 1050), 152 minutes on four jobs, on the RTL before this release's mends of the reset of the ECC logs, the non-inclusive miss order, the read events, the pending-write compare and the set waiters' age; the round-robin checker's wait check for late-pointer arbiters was added after these runs | `make regress` |
+| Proofs | every task decides and passes | 37 of 37 pass, the longest in 61.8 s (hyl_io_read@order), four jobs at a time | `make formal` |
 | Protocol, credit and pipeline models | every run passes | 11 of 11 runs pass | `make model` |
 | Line and branch coverage of each RTL file | 90% | not measured on this RTL: the run failed on its build time-out (see known issues); on an earlier RTL, run in parts, every file with points at 90% or more, 99.6% of lines and 99.8% of branches in all | `make coverage` (Coverage, "Results") |
 | Cover points of the test plan | every point hit | not measured on this RTL (see known issues); 46 of 46 on an earlier RTL | `make coverage` (Coverage, "Results") |
 | Metadata per LLC line, inclusive | 56 bits | 45 bits | by construction (Hauyne LLC design, "Metadata and SRAM budget") |
 | Metadata per filter entry, non-inclusive | 44 bits | 42 bits | by construction (Hauyne LLC design, "Metadata and SRAM budget") |
-| Flops per slice | under 8,000 | 7,545 inclusive, 7,889 non-inclusive on the RTL before the merged completion register; a run on this RTL stopped after its first job counted 7,544 inclusive | `make synth` |
-| Full design at 2.5 ns, slow corner, before buffering | no negative slack | worst slack -568.8 ps inclusive, -573.1 ps non-inclusive (missed), on the RTL before the merged completion register | `make synth` |
-| Full design at 2.5 ns, slow corner, after fan-out repair | no negative slack | worst slack -342.4 ps inclusive, -334.3 ps non-inclusive (missed), on the RTL before the merged completion register | `make synth` |
-| One slice at `SET_W = 5`, 2.5 ns, WC and BC corners | no negative slack | inclusive (45% core utilization): setup +213.1 ps WC, hold +16.5 ps WC worst; non-inclusive: failed global routing at 45% in `make pnr-all`, then at 40% setup +26.9 ps WC, hold +7.6 ps BC worst; both routed with no DRC violation, proved equal to the RTL and leaving reset with every control output known | `make pnr-all`, `make pnr PNR_BUILD=noninc` (Hauyne LLC layout, "Results") |
-| Top-level tests on a synthesized netlist of the top at `SET_W = 5` | pass | t_smoke, t_hit_latency (16 cycles) and one t_random_shared seed pass in both builds | `make gate-test` (Hauyne LLC layout, "Gate-level test of the top") |
+| Flops per slice | under 8,000 | 7,545 inclusive, 7,889 non-inclusive on an earlier RTL, before the merged completion register and this release's mends; a run on a later RTL stopped after its first job counted 7,544 inclusive; by the RTL's own count this release's mends add no register and take one bit out of the tracker | `make synth` |
+| Full design at 2.5 ns, slow corner, before buffering | no negative slack | worst slack -568.8 ps inclusive, -573.1 ps non-inclusive (missed), on an earlier RTL, before the merged completion register and this release's mends | `make synth` |
+| Full design at 2.5 ns, slow corner, after fan-out repair | no negative slack | worst slack -342.4 ps inclusive, -334.3 ps non-inclusive (missed), on an earlier RTL, before the merged completion register and this release's mends | `make synth` |
+| One slice at `SET_W = 5`, 2.5 ns, WC and BC corners, port delays counted from a leaf of the clock tree | no negative slack | inclusive (45% core utilization): setup +524.6 ps WC, hold +20.3 ps BC worst, 2,911 hold buffers; non-inclusive: 270 router violations left at 40% in `make pnr-all`, then at 36% setup +389.9 ps WC, hold +11.5 ps BC worst, 1,438 hold buffers; both then routed with no DRC violation, proved equal to the RTL and leaving reset with every control output known | `make pnr-all`, `make pnr PNR_BUILD=noninc` (Hauyne LLC layout, "Results") |
+| Top-level tests on a synthesized netlist of the top at `SET_W = 5` | pass | t_smoke, t_hit_latency (16 cycles) and one t_random_shared seed pass in both builds, on the RTL before this release's mends | `make gate-test` (Hauyne LLC layout, "Gate-level test of the top") |
 
 ## Known issues
 
@@ -208,16 +207,19 @@ other gap is listed with its reason.
   would need the entry's one writeback buffer entry. In the dirty stream test
   this is about 7% of filter victims, and the non-inclusive dirty stream
   figure (85.6%) is only 0.6 points above its target.
-- `make synth` was not run on this RTL. Its last run was on the RTL before
-  two changes of this release: the memory read completion register that the
-  memory handler and the data buffer both held is now one (seven register
-  bits in the RTL, which synthesis had already merged), and the action
-  tables no longer test the head bit on a request pass (combinational logic
-  only). A run of the
-  four synthesis jobs one at a time was stopped after its first job
-  (inclusive, before buffering: 82,779 flops in the design and -693.5 ps),
-  so that the coverage run's two top-level builds had the memory they need,
-  and no time was left for another full run.
+- `make synth` was not run on this RTL. Its last full run was on the RTL
+  before the merged memory read completion register (seven register bits in
+  the RTL, which synthesis had already merged), the action tables without
+  the head test on a request pass, and this release's mends. The mends add
+  no register: the ECC logs' row and bank fields gain a reset arm, the
+  pending-write list keeps a fold of the whole line in the same 16 bits, the
+  read events pulse at the commit, the snoop-first miss reuses the entry's
+  filter states and the tag's dirty bit of its invalid way, and the set
+  waiters' front state takes two spare codes of the entry state, with one
+  register bit fewer in the tracker's write stage. A later run of the four
+  synthesis jobs was stopped after its first job (inclusive, before
+  buffering: 82,779 flops in the design and -693.5 ps) to give the coverage
+  run memory.
 - The full design misses the 2.5 ns clock in synthesis in both builds, before
   buffering and after fan-out repair. After repair the worst paths are bound
   by logic depth. They run through the pass arbiter's pre-select (from the
@@ -239,7 +241,8 @@ other gap is listed with its reason.
 - At 32 sets the snoop filter is built from flops, so `make pnr` places no
   filter macro of the full size. The layout passes at 2.5 ns while the full
   design does not, because the slice's ports are timed against fixed
-  external delays.
+  external delays rather than the paths of the fabric and the memory ports
+  behind them.
 - `make gate-test` runs without the bound checkers, whose modules are gone
   from the netlist.
 - Five mutant rows survive because they are proved equivalent. M021, M035
@@ -252,11 +255,11 @@ other gap is listed with its reason.
 - `make formal` as a whole is not in CI. `make formal-quick` in CI runs the
   28 tasks that decide in seconds, three mutant proofs among them. The
   600 s limit of a task is wall time, so a loaded machine can fail a proof
-  that decides in a few minutes: on this RTL hyl_io_read@order used about
-  160 s of processor time in each of two runs at load averages of 15 to 19
-  and hit the limit both times, and it passed in 138.8 s on a quiet
-  machine. The fabric's upstream data took 428 s in the loaded run.
-- `make coverage` gave no figure on this RTL. Its one run failed because
+  that decides in a few minutes: on an earlier RTL hyl_io_read@order used
+  about 160 s of processor time in each of two runs at load averages of 15
+  to 19 and hit the limit both times. On this RTL it took 61.8 s.
+- `make coverage` was not run on this RTL. Its last run, on an earlier RTL,
+  failed because
   both top-level Verilator builds hit the script's 90-minute build time-out
   on a machine shared with the layout run and the regression, after three
   earlier starts had been stopped for testbench code that the coverage
@@ -281,7 +284,10 @@ other gap is listed with its reason.
   run). These are the probe's counts, not line coverage.
 - Models: the message model runs the I/O bridge and maintenance only with
   two cores, each in a run of its own, and checks one clean or flush
-  transaction on the line rather than the walk. The credit model has two
+  transaction on the line rather than the walk, and it takes the passes of
+  a non-inclusive miss that snoops first (the way taken, the snoops sent,
+  dirty data sent to memory through the writeback buffer) as single steps,
+  without the way's old line. The credit model has two
   lines and two cores. The pipeline model is cut to one tag bank, at most
   two data banks, no replacement policy and a one-way filter. Its two-cycle
   arbitration leaves out the writebacks' share and yield and the scan's
@@ -313,6 +319,32 @@ other gap is listed with its reason.
   candidates. Two such waiters of one set that come back out of age order,
   one from each resource, also park on the set again in the order in which
   they came back. No test was written for either case.
+- A set waiter that leaves its set's queue from behind its head (a retried
+  waiter whose pass turns into a hit) moves the waiters ahead of it up by
+  one place, which reading the tracker showed. No test reaches it.
+- In the non-inclusive build a miss that snoops its line's holders first
+  sends the snoops from its FILL pass, one pass after the decision, because
+  a request pass held for a snoop queue place would leave its set's queue.
+  The snoop then leaves about 16 cycles after the request, and 28 when the
+  fill way holds a dirty line, which goes to memory first. On that path the
+  table also reserves a data bank twice without using it, when the snoops
+  go out and when no snoop brought data.
+- Strided dirty streams reach the target in the draws of
+  t_stream_dirty_stride, but probes with changed copies of that test found
+  slower cases that no committed test holds. Two cores whose bases lie a
+  few lines apart walk the same sets together and reached 69 to 77% in
+  both builds (for example class masks 0x00FF, seed 2: 72.1% inclusive and
+  72.0% non-inclusive), and a stream of consecutive lines reached 79.8% in
+  the non-inclusive build with class masks 0x00FF on seed 2, where the
+  inclusive build reached 89.0%. Another probe with the stream's line
+  pattern, 62 data credits and 31 requests a core measured 80.6% and 80.8%
+  on two inclusive draws with no read held by the pending-write list. The
+  causes were not found.
+- The specification does not say at which point a memory write leaves the
+  writeback buffer while AWREADY is low, or whether a write that waits for
+  AWREADY holds a place of the pending-write list. With AWREADY held low,
+  two victim writes of a slice still left its writeback buffer in every run
+  of t_order_wb_rejoin_age.
 - The t_order_* tests pass in both builds, and no test shows a
   retirement past the bound. Non-inclusive WriteBacks whose dirty victims
   wait for the victim writer while it serves another WriteBack park on
@@ -346,14 +378,6 @@ other gap is listed with its reason.
   ends with the holder's CompAck. tb_tracker_align_noninc, whose bench holds
   CompAcks back on purpose, showed it once (a ReadUnique that waited for
   the release of the held entries).
-- The test command took 36.3 minutes on a clean clone with all eight cores
-  free, over its aim of 30. The tests that were in the suite before this
-  release ran about a third longer in that run than in the previous
-  measurement on this kind of machine (222 against 166 minutes of run time
-  in all), and about ten minutes of run time came with the new tests. The
-  cause of the slower runs was not found. The round-robin checker's new
-  wait check was ruled out on one test (t_stream_dirty, 13.1 s with it and
-  12.9 s without, run alone).
 - The whole-cache flush and threshold tests run one to five minutes each,
   because a walk by sets makes 16,384 or 28,672 visits a slice. The bound
   checkers take 40 to 50% of the simulator's user time and up to about
