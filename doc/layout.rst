@@ -224,7 +224,8 @@ path. It also counts the flops of each unit (design description, "Flop
 budget") and fails if a slice reaches 8,000. A missing report, section or
 line that it cannot read fails the target.
 
-Measured on the current RTL by ``make synth`` (both builds, two runs at a
+Measured by ``make synth`` on an earlier RTL, before the merged memory read
+completion register and the latest mends (both builds, two runs at a
 time, on a machine shared with smaller test runs, so the run times are wall
 times under load):
 
