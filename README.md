@@ -146,10 +146,10 @@ folder after every run. Each build and run has a wall-clock limit of
 testbench's cycle watchdog.
 
 On this RTL the test command, run as the CI script runs it on a clean clone
-with an empty home folder, passed in 17.5 minutes on eight cores, while a
-layout run used four of them: lint, the 272 tests (all passed), elab, the
-100 mutant rows (95 killed, the five proved rows survived) and formal-quick
-(28 of 28).
+with an empty home folder, passed in 9.8 minutes on a free machine with
+eight cores (17.5 minutes in a run beside a layout): lint, the 272 tests
+(all passed), elab, the 100 mutant rows (95 killed, the five proved rows
+survived) and formal-quick (28 of 28).
 
 Outside CI, `make regress` runs every random test on 50 seeds of 100,000
 cycles in both builds, `make model` runs the Murphi models (it needs the
