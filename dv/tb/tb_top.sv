@@ -2602,6 +2602,7 @@ module tb_top #(
   `include "tb_tests_strided.svh"
   `include "tb_tests_fixes.svh"
   `include "tb_tests_noninc_miss.svh"
+  `include "tb_tests_age_pair.svh"
 
   // Test selection
 
@@ -2754,6 +2755,7 @@ module tb_top #(
       "t_maint_victim_lock":   t_maint_victim_lock();
       "t_reset_regs":          t_reset_regs();
       "t_order_wb_rejoin_age": t_order_wb_rejoin_age();
+      "t_order_front_pair":    t_order_front_pair();
       "t_noninc_owner_snoop_first": t_noninc_owner_snoop_first();
       "t_read_events_once":    t_read_events_once();
       default:              $fatal(1, "unknown test %s", test_name);
