@@ -178,44 +178,59 @@ A non-inclusive WriteBack that misses the LLC and needs a way waits in the
 ``WB`` queue when its victim is dirty and no writeback buffer entry is
 free.
 
-Each waiter keeps a position that only counts down as waiters ahead of it
-leave, so each queue (per set for ``SET``) is served in the order its
-members first waited. Only the head wakes.
-A new waiter's position is the size of its queue. The writeback buffer and
-snoop queue sizes are counters that follow every join and leave, a direct
-take of a buffer entry included, and their waiter flags are the counts
-against zero. The size of a set's queue is counted in decide over the set
-waiters whose set equals the decide stage's set, and registered for the write
-stage. The count is exact, because the same-set rule keeps every other pass
-on that set out of the pipeline while this pass is in decide and write, and
-a set's queue changes only at a write stage. A new request whose set has
-waiters parks behind them even when a way is free, which keeps the age order
-that the specification asks for ("Meetings on one line or resource").
+Each waiter keeps a position that counts down by one whenever a waiter
+ahead of it in the same queue leaves, so each queue (per set for ``SET``) is
+served in the order its members first waited. Only the head wakes. A leave
+carries the position of the entry that leaves, and only the waiters behind
+it move. A set waiter behind the head can leave, because a pass that parks
+while a wake event of its set fires is retried, and the retried pass may go
+on as a hit. A new waiter's position is the size of its queue. The
+writeback buffer and snoop queue sizes are counters that follow every join
+and leave, a direct take of a buffer entry included, and their waiter flags
+are the counts against zero. The size of a set's queue is counted in decide
+over the set waiters whose set equals the decide stage's set, and registered
+for the write stage. The count is exact, because the same-set rule keeps
+every other pass on that set out of the pipeline while this pass is in
+decide and write, and a set's queue changes only at a write stage. A new
+request whose set has waiters parks behind them even when a way is free,
+which keeps the age order that the specification asks for ("Waiting for
+resources").
 
 The head of a set's queue can leave it for another queue. When its pass
 chooses a dirty way and no writeback buffer entry is free, it parks in the
 ``WB`` queue, and when its victim needs snoops and the snoop job queue is
 full, it parks in the ``SNPQ`` queue. The set's queue then moves on as if
 the head had taken its way, and the next waiter is woken at once. The
-entry that left becomes a front entry of its set (``FRONT_PARKED``), and
+entry that left becomes the front entry of its set (``FRONT_PARKED``), and
 so does a request pass that parks in either queue while its set has no
-waiters. Every waiter that parks on the set after that is younger. Once
-the front entry has its buffer entry or its snoop place, its pass goes as
-its set's head and chooses a way ahead of the set's waiters. If it finds
-no way it parks on the set again, behind the set's other front entries and
-ahead of every other waiter, and those waiters each move back by one. It
-stays a front entry until one of its passes goes on without parking. For
-such a pass the size counted in decide is the number of the set's front
-entries that wait on the set, so it joins at that position, and the write
-stage tells the set's other waiters to move back.
+waiters. Every waiter that parks on the set after that is younger. While
+the front entry waits outside the set's queue, S1 takes the ways of its
+class mask, as the masks are then, out of the candidates of every other
+pass on the set. A younger pass may still take a way that the front entry
+may not. Once the front entry has its buffer entry or its snoop place, its
+pass goes as its set's head and chooses a way ahead of the set's waiters.
+If it takes one, the set's head is woken, since the ways held back for it
+are open again. If it finds no way it parks on the set again at position 0,
+and the set's waiters each move back by one. It stays a front entry until
+one of its passes goes on without parking.
+
+A set has at most one front entry. Decide also finds whether the set has a
+front entry outside its queue, over the same set compares as the count, and
+the write stage registers it. A pass that is held for a buffer entry or a
+snoop place while its set has such a front entry parks on the set instead,
+at the tail or at its own place, and does not become a front entry. The
+same holds for a retried set waiter behind the head, which so keeps its age
+in the set. Such a waiter passes again when it is woken as the set's head,
+and the front entry going on is one of the wake events.
 
 For example, W1 heads the queue of set S, and Y of another class waits
 behind it. W1 is woken into a dirty way, parks for a buffer entry and
-becomes a front entry. Y is woken, finds no way of its class and parks
-again, now at position 0. When W1 gets its entry, a mask write has taken
-its way, so it parks on S at position 0 and Y moves back to position 1.
-The next retirement in S wakes W1 and not Y. Had W1 joined at the tail, Y
-would have taken the next free way ahead of it.
+becomes the front entry. Y is woken, but the one way of Y's class is also
+in W1's class, so Y finds no way and parks again, now at position 0. When
+W1 gets its entry, another entry holds that way, so W1 parks on S at
+position 0 and Y moves back to position 1. The next retirement in S wakes
+W1 and not Y. Had the masks of W1 and Y shared no way, Y would have taken
+its way while W1 waited.
 
 The front state costs no flop. Its two codes are the spare codes of the
 entry's 3-bit state. An entry that holds a writeback buffer entry outside a
@@ -242,6 +257,8 @@ Register              Contents
 ``w_held_reg``        It holds a writeback buffer entry outside a victim phase
 ``w_head_reg``        It is the head of its queue
 ``w_front_reg``       It is a front entry of its set
+``w_front_out_reg``   Its set has a front entry outside the set's queue, and it is
+                      not running (no completion pass)
 ====================  =========================================================
 
 While its pass is in flight, an entry's own wait state does not change. A
@@ -255,7 +272,9 @@ at the write stage of a pass on that set, which the same-set rule keeps out
 of the pipeline. An earlier tracker corrected the snoop
 queue head bit for a waiter that left in the decide cycle, in two more flops,
 but that case cannot occur. The bound checker asserts that every registered
-bit equals the live entry state whenever a pass is at the write stage.
+bit equals the live entry state whenever a pass is at the write stage. The
+position that a leave carries is read live by the write stage's id, because
+it feeds only the other waiters' positions and not the hold decision.
 
 The tracker also owns the following.
 

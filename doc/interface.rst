@@ -686,7 +686,11 @@ parks on the set again ahead of them.
 The oldest waiter of a set is woken when an entry that holds a way in the
 set retires, and by every accepted mask write (see `Configuration`_). When
 it takes its way, or leaves the set's queue for a writeback buffer entry or
-a snoop queue place, the next waiter of the queue is woken at once.
+a snoop queue place, the next waiter of the queue is woken at once. A waiter
+that kept its age while it waited for either wakes the oldest waiter of its
+set again when it takes its way. A request that would wait for either while
+an older waiter of its set waits for one parks on its set instead, behind
+that waiter, and keeps its age there.
 The non-inclusive build also wakes the oldest waiter of every set when a
 filter way or the victim way of a WriteBack comes free.
 

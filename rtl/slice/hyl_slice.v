@@ -112,6 +112,7 @@ module hyl_slice #(
   wire [SET_W-1:0] d_set;
   wire [`HYL_ID_W-1:0] d_id;
   wire [PASS_SOURCES-1:0] req_set_member;
+  wire [5*PASS_SOURCES-1:0] req_front_class;
   wire [`HYL_ENTRIES-1:0] ent_holds;
   wire [`HYL_WAY_W*`HYL_ENTRIES-1:0] ent_way;
 
@@ -358,6 +359,7 @@ module hyl_slice #(
       .d_set             (d_set),
       .d_id              (d_id),
       .req_set_member    (req_set_member),
+      .req_front_class   (req_front_class),
       .ent_holds         (ent_holds),
       .ent_way           (ent_way),
       .s1_valid          (s1_valid),
@@ -440,6 +442,7 @@ module hyl_slice #(
       .d_set           (d_set),
       .d_id            (d_id),
       .req_set_member  (req_set_member),
+      .req_front_class (req_front_class),
       .ent_holds       (ent_holds),
       .ent_way         (ent_way),
       .scan_valid      (scan_valid),

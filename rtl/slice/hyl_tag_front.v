@@ -19,6 +19,7 @@ module hyl_tag_front #(
     input wire [`HYL_PASS_W*(`HYL_ENTRIES+`HYL_NUM_CORES)-1:0] req_kind,
     input wire [`HYL_LINE_W*(`HYL_ENTRIES+`HYL_NUM_CORES)-1:0] req_line,
     input wire [            (`HYL_ENTRIES+`HYL_NUM_CORES)-1:0] req_set_member,
+    input wire [          5*(`HYL_ENTRIES+`HYL_NUM_CORES)-1:0] req_front_class,
     input wire [                             `HYL_ENTRIES-1:0] ent_holds,
     input wire [                  `HYL_WAY_W*`HYL_ENTRIES-1:0] ent_way,
     input wire [                                    SET_W-1:0] s_scan_set,
@@ -118,6 +119,7 @@ module hyl_tag_front #(
   wire [SET_W-1:0] s1_set = s1_line_reg[SET_W-1:0];
   reg [`HYL_WAYS-1:0] locked;
   reg members;
+  reg [4:0] front_classes;
   integer ent;
 
   always @(*) begin
@@ -129,9 +131,15 @@ module hyl_tag_front #(
       end
     end
     members = 1'b0;
+    front_classes = 5'd0;
     for (ent = 0; ent < PASS_SOURCES; ent = ent + 1) begin
-      if (req_set_member[ent] && (req_line[ent*`HYL_LINE_W+:SET_W] == s1_set)) begin
-        members = 1'b1;
+      if (req_line[ent*`HYL_LINE_W+:SET_W] == s1_set) begin
+        if (req_set_member[ent]) begin
+          members = 1'b1;
+        end
+        if (ent[`HYL_ID_W-1:0] != s1_id_reg) begin
+          front_classes = front_classes | req_front_class[ent*5+:5];
+        end
       end
     end
   end
@@ -139,9 +147,17 @@ module hyl_tag_front #(
   assign s1_locked = locked;
   assign s1_set_members = members;
 
-  // An I/O write that misses may only take a way of the I/O mask
+  // An I/O write that misses may only take a way of the I/O mask. The ways
+  // that the set's front entry may take stay out while it waits for a
+  // writeback buffer entry or a snoop queue place, with the masks of now.
   wire s1_io_write = s1_op[2] && (s1_op[1:0] != 2'b00);
-  assign s1_allowed = s1_io_write ? cfg_io_mask : cfg_cos_masks[s1_cos*`HYL_WAYS+:`HYL_WAYS];
+  wire [`HYL_WAYS-1:0] front_ways = ({`HYL_WAYS{front_classes[0]}} & cfg_cos_masks[0+:`HYL_WAYS]) |
+      ({`HYL_WAYS{front_classes[1]}} & cfg_cos_masks[`HYL_WAYS+:`HYL_WAYS]) |
+      ({`HYL_WAYS{front_classes[2]}} & cfg_cos_masks[2*`HYL_WAYS+:`HYL_WAYS]) |
+      ({`HYL_WAYS{front_classes[3]}} & cfg_cos_masks[3*`HYL_WAYS+:`HYL_WAYS]) |
+      ({`HYL_WAYS{front_classes[4]}} & cfg_io_mask);
+  assign s1_allowed = (s1_io_write ? cfg_io_mask : cfg_cos_masks[s1_cos*`HYL_WAYS+:`HYL_WAYS]) &
+      ~front_ways;
 
   // A wake event met while the pass was the arbiter's candidate counts too
   assign s1_evt = s1_held_evt_reg || mask_update || (rel_valid && (rel_set == s1_set));

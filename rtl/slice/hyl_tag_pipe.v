@@ -25,6 +25,7 @@ module hyl_tag_pipe #(
     input  wire [`HYL_PASS_W*(`HYL_ENTRIES+`HYL_NUM_CORES)-1:0] req_kind,
     input  wire [`HYL_LINE_W*(`HYL_ENTRIES+`HYL_NUM_CORES)-1:0] req_line,
     input  wire [            (`HYL_ENTRIES+`HYL_NUM_CORES)-1:0] req_set_member,
+    input  wire [          5*(`HYL_ENTRIES+`HYL_NUM_CORES)-1:0] req_front_class,
     input  wire [                             `HYL_ENTRIES-1:0] ent_holds,
     input  wire [                  `HYL_WAY_W*`HYL_ENTRIES-1:0] ent_way,
 
@@ -394,6 +395,7 @@ module hyl_tag_pipe #(
       .req_kind        (req_kind),
       .req_line        (req_line),
       .req_set_member  (req_set_member),
+      .req_front_class (req_front_class),
       .ent_holds       (ent_holds),
       .ent_way         (ent_way),
       .s_scan_set      (s_scan_set),

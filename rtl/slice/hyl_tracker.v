@@ -102,6 +102,7 @@ module hyl_tracker #(
     output wire [`HYL_PASS_W*(`HYL_ENTRIES+`HYL_NUM_CORES)-1:0] req_kind,
     output wire [`HYL_LINE_W*(`HYL_ENTRIES+`HYL_NUM_CORES)-1:0] req_line,
     output wire [              `HYL_ENTRIES+`HYL_NUM_CORES-1:0] req_set_member,
+    output wire [            5*(`HYL_ENTRIES+`HYL_NUM_CORES)-1:0] req_front_class,
     output wire [                             `HYL_ENTRIES-1:0] ent_holds,
     output wire [                  `HYL_WAY_W*`HYL_ENTRIES-1:0] ent_way,
 
@@ -199,9 +200,11 @@ module hyl_tracker #(
   wire [`HYL_WAY_W-1:0] e_way[0:NUM_IDS-1];
   wire [NUM_IDS-1:0] e_member;
   wire [`HYL_WAIT_W-1:0] e_reason[0:NUM_IDS-1];
+  wire [`HYL_POS_W-1:0] e_pos[0:NUM_IDS-1];
   wire [NUM_IDS-1:0] e_queue_head;
   wire [NUM_IDS-1:0] e_front;
   wire [NUM_IDS-1:0] e_victim_phase;
+  wire [NUM_IDS-1:0] e_active;
   wire [NUM_ALL-1:0] e_ddat_ready;
   wire [NUM_ALL-1:0] e_comp_pend;
   wire [NUM_ALL-1:0] e_send_req;
@@ -480,8 +483,10 @@ module hyl_tracker #(
   wire [`HYL_WB_W*NUM_ENT-1:0] ent_wb_index;
   wire [NUM_ENT-1:0] ent_io;
 
-  // Set waiters counted in decide
+  // Set waiters counted in decide, and front entries outside their set's queue
   wire [NUM_ALL-1:0] e_set_counted;
+  wire [NUM_ALL-1:0] e_front_out;
+  wire d_front_out;
 
   // Queue sizes
   wire [`HYL_POS_W-1:0] wb_count;
@@ -501,6 +506,7 @@ module hyl_tracker #(
       .ent_tail         (e_tail),
       .ent_line         (all_line),
       .ent_set_counted  (e_set_counted),
+      .ent_front_out    (e_front_out),
       .retire_hot       (retire_hot[NUM_ALL-1:0]),
       .s1_first         (s1_first),
       .s1_id            (s1_id),
@@ -525,7 +531,8 @@ module hyl_tracker #(
       .snpq_leave       (snpq_leave),
       .wb_count         (wb_count),
       .snpq_count       (snpq_count),
-      .set_count        (set_count)
+      .set_count        (set_count),
+      .set_front_out    (d_front_out)
   );
 
   // Pass information in S1
@@ -578,6 +585,7 @@ module hyl_tracker #(
   reg w_held_reg;
   reg w_head_reg;
   reg w_front_reg;
+  reg w_front_out_reg;
   wire d_front = e_front[d_id];
 
   always @(posedge clk) begin
@@ -587,12 +595,14 @@ module hyl_tracker #(
       w_held_reg       <= 1'b0;
       w_head_reg       <= 1'b0;
       w_front_reg      <= 1'b0;
+      w_front_out_reg  <= 1'b0;
     end else begin
       w_old_reason_reg <= e_reason[d_id];
       w_member_reg     <= e_member[d_id];
       w_held_reg       <= e_held[d_id];
       w_head_reg       <= e_queue_head[d_id];
       w_front_reg      <= d_front;
+      w_front_out_reg  <= d_front_out && !e_active[d_id];
     end
   end
 
@@ -613,9 +623,15 @@ module hyl_tracker #(
   wire hold_snpq = w_need_snpq && !snpq_ok;
   assign w_hold = w_valid && (hold_wb || hold_snpq);
 
+  // A held pass leaves its set's queue, or becomes the set's front entry,
+  // only as the set's head and while no front entry of the set waits
+  // elsewhere. Otherwise it parks on the set and keeps its place there, so a
+  // set has at most one front entry.
+  wire w_set_member = w_member_reg && (w_old_reason_reg == `HYL_WAIT_SET);
+  wire w_stay_set = !w_front_reg && ((w_set_member && !w_head_reg) || w_front_out_reg);
   wire [`HYL_ACT_W-1:0] w_final_act = w_hold ? `HYL_ACT_PARK : w_act;
-  wire [`HYL_WAIT_W-1:0] w_final_reason = w_hold ? (hold_wb ? `HYL_WAIT_WB : `HYL_WAIT_SNPQ) :
-      w_reason;
+  wire [`HYL_WAIT_W-1:0] w_final_reason = !w_hold ? w_reason : w_stay_set ? `HYL_WAIT_SET :
+      hold_wb ? `HYL_WAIT_WB : `HYL_WAIT_SNPQ;
   wire w_final_retry = !w_hold && w_retry;
   wire w_go = w_valid && !w_hold;
   wire pool_take = w_go && w_need_wb && !w_held_reg;
@@ -639,8 +655,9 @@ module hyl_tracker #(
       (pool_count_reg != 2'd0) && !pool_take && !w_leave;
 
   // A front entry that parks on its set again joins behind the set's other
-  // front entries, and every waiter of the set behind them moves back by one
-  wire w_set_member = w_member_reg && (w_old_reason_reg == `HYL_WAIT_SET);
+  // front entries, and every waiter of the set behind them moves back by one.
+  // One that goes on wakes its set's head.
+  wire front_go = w_valid && w_front_reg && !w_set_member && !w_parked;
   wire set_push = w_valid && w_front_reg && !w_set_member && w_parked &&
       (w_final_reason == `HYL_WAIT_SET);
 
@@ -663,11 +680,14 @@ module hyl_tracker #(
   wire [`HYL_POS_W-1:0] own_count = (w_reason == `HYL_WAIT_SET) ? set_count :
       (w_reason == `HYL_WAIT_SNPQ) ? snpq_count : wb_count;
 
-  wire join_wb = hold_wb || (!hold_snpq && (w_reason == `HYL_WAIT_WB));
+  wire hold_stays = w_hold && w_stay_set;
+  wire join_wb = !hold_stays && (hold_wb || (!hold_snpq && (w_reason == `HYL_WAIT_WB)));
+  wire join_snpq = !hold_stays && hold_snpq;
   wire [`HYL_POS_W-1:0] join_pos = join_wb ? (direct_take ? wb_stay_count : wb_count) :
-      hold_snpq ? snpq_count : own_count;
+      join_snpq ? snpq_count : hold_stays ? set_count : own_count;
   wire leave_valid = w_leave || direct_take;
   wire [`HYL_WAIT_W-1:0] leave_reason = direct_take ? `HYL_WAIT_WB : w_old_reason_reg;
+  wire [`HYL_POS_W-1:0] leave_pos = direct_take ? {`HYL_POS_W{1'b0}} : e_pos[w_id];
 
   always @(*) begin
     pool_count_next    = pool_count_reg;
@@ -863,9 +883,11 @@ module hyl_tracker #(
       assign e_fill_err[g] = 1'b0;
       assign e_member[g] = 1'b0;
       assign e_queue_head[g] = 1'b0;
+      assign e_pos[g] = {`HYL_POS_W{1'b0}};
       assign e_front[g] = 1'b0;
       assign e_wb_reserved[g] = 1'b0;
       assign e_victim_phase[g] = 1'b0;
+      assign e_active[g] = 1'b0;
       assign e_holds[g] = 1'b0;
       assign e_agent[g] = {`HYL_AGENT_W{1'b0}};
       assign e_txid[g] = {`HYL_TXID_W{1'b0}};
@@ -945,13 +967,15 @@ module hyl_tracker #(
           .w_wb_index(pool_index_reg[0]),
           .w_mem_read(w_mem_read),
           .join_pos(join_pos),
-          .w_set_free(set_count == {`HYL_POS_W{1'b0}}),
+          .w_set_free((set_count == {`HYL_POS_W{1'b0}}) && !w_front_out_reg),
           .v_take(v_valid && (v_id == ID)),
           .v_snp_count(v_snp_count),
           .leave_valid(leave_valid),
           .leave_reason(leave_reason),
+          .leave_pos(leave_pos),
           .leave_set(w_set),
           .set_push(set_push),
+          .front_go(front_go),
           .rel_valid(rel_valid),
           .rel_set(rel_set),
           .mask_update(mask_update),
@@ -997,9 +1021,11 @@ module hyl_tracker #(
           .duse(req_duse[g*`HYL_DUSE_W+:`HYL_DUSE_W]),
           .member(e_member[g]),
           .reason(e_reason[g]),
+          .position(e_pos[g]),
           .queue_head(e_queue_head[g]),
           .set_front(e_front[g]),
           .victim_phase(e_victim_phase[g]),
+          .active(e_active[g]),
           .ddat_ready(e_ddat_ready[g]),
           .comp_pend(e_comp_pend[g]),
           .wb_send_req(e_send_req[g]),
@@ -1024,6 +1050,11 @@ module hyl_tracker #(
       assign req_line[g*`HYL_LINE_W+:`HYL_LINE_W] = e_line[g];
       assign e_set_counted[g] = e_set_member[g] && (e_front[g] || !d_front);
       assign req_set_member[g] = e_set_member[g];
+      // Class mask that a front entry outside its set's queue holds back
+      assign e_front_out[g] = e_front[g] && !e_set_member[g];
+      assign req_front_class[g*5+:5] = !e_front_out[g] ? 5'd0 :
+          (e_op[g][2] && (e_op[g][1:0] != 2'b00)) ? 5'b10000 :
+          (5'b00001 << e_cos[g]);
       assign all_line[g*`HYL_LINE_W+:`HYL_LINE_W] = e_line[g];
       if (g < NUM_ENT) begin : g_lock
         assign ent_holds[g] = e_holds[g];

@@ -70,8 +70,10 @@ module hyl_tracker_entry #(
     // Resource queues and wake-up
     input wire                   leave_valid,
     input wire [`HYL_WAIT_W-1:0] leave_reason,
+    input wire [ `HYL_POS_W-1:0] leave_pos,
     input wire [      SET_W-1:0] leave_set,
     input wire                   set_push,
+    input wire                   front_go,
     input wire                   rel_valid,
     input wire [      SET_W-1:0] rel_set,
     input wire                   mask_update,
@@ -121,9 +123,11 @@ module hyl_tracker_entry #(
     output wire [ `HYL_DUSE_W-1:0] duse,
     output wire                    member,
     output wire [ `HYL_WAIT_W-1:0] reason,
+    output wire [  `HYL_POS_W-1:0] position,
     output wire                    queue_head,
     output wire                    set_front,
     output wire                    victim_phase,
+    output wire                    active,
     output wire                    ddat_ready,
     output wire                    comp_pend,
     output wire                    wb_send_req,
@@ -267,16 +271,17 @@ module hyl_tracker_entry #(
   // have arrived
   wire io_line_in = comp_mode_reg || (beats_reg == 2'b11);
 
-  // Same key as the queue that is being left
+  // Waiters behind one that leaves the same queue move up
   wire set_member = member_reg && (reason_reg == `HYL_WAIT_SET);
   wire leave_same = member_reg && leave_valid && (leave_reason == reason_reg) &&
-      (!set_member || (leave_set == set));
-  wire [`HYL_POS_W-1:0] pos_after_leave = leave_same && (pos_reg != {`HYL_POS_W{1'b0}}) ?
-      pos_reg - 1'b1 : pos_reg;
+      (!set_member || (leave_set == set)) && (pos_reg > leave_pos);
+  wire [`HYL_POS_W-1:0] pos_after_leave = leave_same ? pos_reg - 1'b1 : pos_reg;
   // A front entry that parks on the set again goes ahead of this one
   wire pushed = set_member && !front && set_push && (leave_set == set);
   wire head_now = member_reg && (pos_after_leave == {`HYL_POS_W{1'b0}});
-  wire set_event = (rel_valid && (rel_set == set)) || mask_update;
+  // A front entry that goes on may leave the ways its class held back
+  wire set_event = (rel_valid && (rel_set == set)) || mask_update ||
+      (front_go && (leave_set == set));
   // The head of the writeback buffer queue wakes holding its entry
   wire wake = (head_now && (((reason_reg == `HYL_WAIT_SET) && (set_event || (leave_same &&
       (pos_reg == 6'd1)))) || ((reason_reg == `HYL_WAIT_SNPQ) && snpq_avail))) || wb_direct_take;
@@ -785,9 +790,11 @@ module hyl_tracker_entry #(
   assign duse = duse_comb;
   assign member = member_reg;
   assign reason = reason_reg;
+  assign position = pos_reg;
   assign queue_head = member_reg && (pos_reg == {`HYL_POS_W{1'b0}});
   assign set_front = front;
   assign victim_phase = (state_reg == ST_ACTIVE) && (phase_reg == PH_MISS);
+  assign active = state_reg == ST_ACTIVE;
   assign ddat_ready = ddat_ready_reg;
   // Comp leaves only after its commit, which trails the write stage
   assign comp_pend = comp_pend_reg && !commit_pend_reg;

@@ -16,6 +16,7 @@ module hyl_tracker_lists #(
     input wire [            NUM_ALL-1:0] ent_tail,
     input wire [`HYL_LINE_W*NUM_ALL-1:0] ent_line,
     input wire [            NUM_ALL-1:0] ent_set_counted,
+    input wire [            NUM_ALL-1:0] ent_front_out,
     input wire [            NUM_ALL-1:0] retire_hot,
 
     // Join at the first pass
@@ -46,7 +47,8 @@ module hyl_tracker_lists #(
     input  wire                  snpq_leave,
     output wire [`HYL_POS_W-1:0] wb_count,
     output wire [`HYL_POS_W-1:0] snpq_count,
-    output wire [`HYL_POS_W-1:0] set_count
+    output wire [`HYL_POS_W-1:0] set_count,
+    output wire                  set_front_out
 );
 
   integer i;
@@ -102,16 +104,25 @@ module hyl_tracker_lists #(
   assign arrival_untail = entry_alloc && !arrival_behind_s1 && arrival_found &&
       !arrival_tail_retires;
 
-  // Set waiters on the decide stage's set
+  // Set waiters on the decide stage's set, and whether its front entry waits
+  // outside the set's queue
   reg [`HYL_POS_W-1:0] set_count_live;
+  reg front_out_live;
   always @(*) begin
     set_count_live = {`HYL_POS_W{1'b0}};
+    front_out_live = 1'b0;
     for (i = 0; i < NUM_ALL; i = i + 1) begin
-      if (ent_set_counted[i] && (ent_line[i*`HYL_LINE_W+:SET_W] == d_set)) begin
-        set_count_live = set_count_live + 1'b1;
+      if (ent_line[i*`HYL_LINE_W+:SET_W] == d_set) begin
+        if (ent_set_counted[i]) begin
+          set_count_live = set_count_live + 1'b1;
+        end
+        if (ent_front_out[i]) begin
+          front_out_live = 1'b1;
+        end
       end
     end
   end
+  assign set_front_out = front_out_live;
 
   reg [`HYL_POS_W-1:0] wb_count_reg;
   reg [`HYL_POS_W-1:0] snpq_count_reg;
