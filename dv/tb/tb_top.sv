@@ -2601,6 +2601,7 @@ module tb_top #(
   `include "tb_tests_maint_victim.svh"
   `include "tb_tests_strided.svh"
   `include "tb_tests_fixes.svh"
+  `include "tb_tests_age_behind.svh"
   `include "tb_tests_noninc_miss.svh"
 
   // Test selection
@@ -2735,6 +2736,7 @@ module tb_top #(
       "t_order_snpq_set_class": t_order_snpq_set_class();
       "t_order_set_rejoin":    t_order_set_rejoin();
       "t_order_set_rejoin_young": t_order_set_rejoin_young();
+      "t_order_behind_head":   t_order_behind_head();
       "t_lone_upgrade":        t_lone_upgrade();
       "t_corner_maint_wait":   t_corner_maint_wait();
       "t_corner_upgrade_wait": t_corner_upgrade_wait();
