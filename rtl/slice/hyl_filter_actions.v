@@ -651,7 +651,9 @@ module hyl_filter_actions (
       end else if (is_io_write && any_other) begin
         // The I/O write back-invalidates its own filter entry as if it were
         // a victim, holding the hit or the LLC way it will write
-        if (!d_hit && !d_victim_found) begin
+        if (!d_hit && d_set_wait && !d_busy) begin
+          park = 1'b1;
+        end else if (!d_hit && !d_victim_found) begin
           park       = 1'b1;
           park_retry = 1'b1;
         end else begin

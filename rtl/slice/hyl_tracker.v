@@ -551,9 +551,7 @@ module hyl_tracker #(
   // left the queue as its head or found it empty, so every waiter of the set
   // is younger and it chooses its way first. An entry that holds a writeback
   // buffer entry outside a victim phase is a front entry, or its pass is not
-  // held back by the set's waiters anyway. The head of the snoop queue passes
-  // as its set's head too, or it and the set's head could keep sending each
-  // other to the back of their queues.
+  // held back by the set's waiters anyway.
   wire [NUM_IDS-1:0] e_held = e_wb_reserved & ~e_victim_phase;
   reg [NUM_IDS-1:0] e_set_member;
   reg [NUM_IDS-1:0] e_set_first;
@@ -561,8 +559,7 @@ module hyl_tracker #(
     for (i = 0; i < NUM_IDS; i = i + 1) begin
       e_set_member[i] = e_member[i] && (e_reason[i] == `HYL_WAIT_SET);
       e_set_first[i] = (e_set_member[i] && e_queue_head[i]) || e_held[i] ||
-          (e_front[i] && !e_set_member[i]) ||
-          (e_member[i] && (e_reason[i] == `HYL_WAIT_SNPQ) && e_queue_head[i]);
+          (e_front[i] && !e_set_member[i]);
     end
   end
   assign s1_set_head = e_set_first[s1_id];
@@ -654,9 +651,9 @@ module hyl_tracker #(
   wire direct_take = ((|e_direct_want[NUM_ENT-1:0]) || (slot_direct_want && vw_idle)) &&
       (pool_count_reg != 2'd0) && !pool_take && !w_leave;
 
-  // A front entry that parks on its set again joins behind the set's other
-  // front entries, and every waiter of the set behind them moves back by one.
-  // One that goes on wakes its set's head.
+  // A front entry that parks on its set again joins at the head of the set's
+  // queue, and every waiter of the set moves back by one. One that goes on
+  // wakes its set's head.
   wire front_go = w_valid && w_front_reg && !w_set_member && !w_parked;
   wire set_push = w_valid && w_front_reg && !w_set_member && w_parked &&
       (w_final_reason == `HYL_WAIT_SET);
