@@ -1391,14 +1391,15 @@
   // A waiter of a set that comes back from the writeback buffer queue to
   // find its way gone. Way 0 of S holds the dirty line D and every entry is
   // reserved, so W1, woken from S by a mask write into way 0, parks for an
-  // entry and Y parks on S behind it. Before an entry comes free, way 0 is
-  // taken from W1 either by a mask write that leaves class 0 only way 1,
-  // which A holds, or by H's hit on D, which locks way 0. W1 must then take
-  // the way that comes free next ahead of Y. With class_y set, Y is of
-  // class 1, whose only way is A's way 1, and is sent once way 0 is taken.
-  // Y then parks on S and is already waiting there when W1 comes back with
-  // its entry. Sent earlier, Y would hold back H's hit in the non-inclusive
-  // build, where a hit without a filter entry waits for the set's waiters.
+  // entry. Before an entry comes free, way 0 is taken from W1 either by a
+  // mask write that leaves class 0 only way 1, which A holds, or by H's hit
+  // on D, which locks way 0. Y parks on S behind W1, and W1 must then take
+  // the way that comes free next ahead of Y. Y is sent before way 0 is
+  // taken, except in two cases where it is sent once way 0 is taken and is
+  // still parked on S when W1 comes back with its entry. With class_y set,
+  // Y is of class 1, whose only way is A's way 1. In the hit round of the
+  // non-inclusive build, D has no filter entry, so H needs a filter way and
+  // is not granted while Y waits on S.
   task automatic order_rejoin_round(bit hit, bit class_y = 1'b0);
     longint blocked[$];
     longint grants[CORES];
@@ -1418,10 +1419,12 @@
     int     first;
     int     first_read;
     int     first_write;
+    bit     late_y;
 
     slice  = $urandom_range(7);
     set    = $urandom_range((1 << `HYL_SET_W) - 1);
     holder = hit ? 2 : 3;
+    late_y = class_y || (hit && !INCLUSIVE);
     what   = $sformatf("slice %0d set %0d, way 0 taken from W1 by %s%s", slice, set,
                        hit ? "a hit" : "a mask write", class_y ? ", Y of class 1 on way 1" : "");
     $display("%s", what);
@@ -1458,7 +1461,7 @@
     woken_at = cycle;
     order_mask(0, 16'h0001);
     order_park_step("W1 on an entry", 1);
-    if (!class_y) begin
+    if (!late_y) begin
       push(6, make_op(OP_LOAD, y, AFTER_DROP));
       order_park_step("Y on its set", 1);
     end
@@ -1476,9 +1479,9 @@
       order_mask(0, 16'h0002);
       wait_cycles(100);
     end
-    if (class_y) begin
+    if (late_y) begin
       order_parks_baseline();
-      l2_cfg[6].cos = 1;
+      if (class_y) l2_cfg[6].cos = 1;
       push(6, make_op(OP_LOAD, y, AFTER_DROP));
       order_park_step("Y on its set", 1);
     end
