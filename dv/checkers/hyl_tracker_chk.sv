@@ -80,7 +80,12 @@ module hyl_tracker_chk #(
     input logic                                w_head,
     input logic                                w_front,
     input logic [                 NUM_IDS-1:0] e_queue_head,
-    input logic [                 NUM_IDS-1:0] e_front
+    input logic [                 NUM_IDS-1:0] e_front,
+    input logic [              `HYL_POS_W-1:0] e_pos          [NUM_IDS],
+    input logic                                front_go,
+    input logic                                leave_valid,
+    input logic [             `HYL_WAIT_W-1:0] leave_reason,
+    input logic [              `HYL_POS_W-1:0] leave_pos
 );
 
   // Line lists
@@ -166,41 +171,96 @@ module hyl_tracker_chk #(
   assert property (@(posedge clk) disable iff (rst) w_wb_drop |-> !pool_take)
   else $error("hyl_tracker: a pass gave back one writeback buffer entry and took another");
 
-  // Queue sizes kept in counters
+  // Queue sizes and positions
+  localparam int POS_SLOTS = 1 << `HYL_POS_W;
+
+  logic [NUM_ALL-1:0] set_waiter;
+  logic [NUM_ALL-1:0] front_outside;
   logic [`HYL_POS_W-1:0] wb_members;
   logic [`HYL_POS_W-1:0] snpq_members;
+  logic [POS_SLOTS-1:0] wb_pos_seen;
+  logic [POS_SLOTS-1:0] snpq_pos_seen;
+  logic wb_pos_twice;
+  logic snpq_pos_twice;
   logic [`HYL_POS_W-1:0] w_set_members;
+  logic w_set_queued;
 
   always_comb begin
-    wb_members    = '0;
-    snpq_members  = '0;
-    w_set_members = '0;
+    wb_members     = '0;
+    snpq_members   = '0;
+    wb_pos_seen    = '0;
+    snpq_pos_seen  = '0;
+    wb_pos_twice   = 1'b0;
+    snpq_pos_twice = 1'b0;
+    w_set_members  = '0;
+    w_set_queued   = 1'b0;
     for (int i = 0; i < NUM_ALL; i++) begin
-      if (e_member[i] && (e_reason[i] == `HYL_WAIT_WB)) wb_members++;
-      if (e_member[i] && (e_reason[i] == `HYL_WAIT_SNPQ)) snpq_members++;
-      if (e_member[i] && (e_reason[i] == `HYL_WAIT_SET) && (e_front[i] || !w_front) &&
-          (e_line[i][SET_W-1:0] == w_set)) begin
+      set_waiter[i]    = e_member[i] && (e_reason[i] == `HYL_WAIT_SET);
+      front_outside[i] = e_front[i] && !set_waiter[i];
+      if (e_member[i] && (e_reason[i] == `HYL_WAIT_WB)) begin
+        wb_members++;
+        if (wb_pos_seen[e_pos[i]]) wb_pos_twice = 1'b1;
+        wb_pos_seen[e_pos[i]] = 1'b1;
+      end
+      if (e_member[i] && (e_reason[i] == `HYL_WAIT_SNPQ)) begin
+        snpq_members++;
+        if (snpq_pos_seen[e_pos[i]]) snpq_pos_twice = 1'b1;
+        snpq_pos_seen[e_pos[i]] = 1'b1;
+      end
+      if ((set_waiter[i] || e_front[i]) && (e_line[i][SET_W-1:0] == w_set)) begin
         w_set_members++;
+        if (set_waiter[i]) w_set_queued = 1'b1;
       end
     end
   end
 
   a_wb_count :
   assert property (@(posedge clk) disable iff (rst) wb_count_reg == wb_members)
-  else $error("hyl_tracker: writeback queue count %0d, %0d waiters", wb_count_reg, wb_members);
+  else
+    $error(
+        "hyl_tracker: writeback queue count %0d, %0d waiters",
+        $sampled(wb_count_reg),
+        $sampled(wb_members)
+    );
 
   a_snpq_count :
   assert property (@(posedge clk) disable iff (rst) snpq_count_reg == snpq_members)
-  else $error("hyl_tracker: snoop queue count %0d, %0d waiters", snpq_count_reg, snpq_members);
+  else
+    $error(
+        "hyl_tracker: snoop queue count %0d, %0d waiters",
+        $sampled(snpq_count_reg),
+        $sampled(snpq_members)
+    );
 
+  a_wb_pos :
+  assert property (@(posedge clk) disable iff (rst)
+      !wb_pos_twice && (wb_pos_seen == (POS_SLOTS'(1) << wb_count_reg) - 1'b1))
+  else
+    $error(
+        "hyl_tracker: writeback queue positions %h with count %0d",
+        $sampled(wb_pos_seen),
+        $sampled(wb_count_reg)
+    );
+
+  a_snpq_pos :
+  assert property (@(posedge clk) disable iff (rst)
+      !snpq_pos_twice && (snpq_pos_seen == (POS_SLOTS'(1) << snpq_count_reg) - 1'b1))
+  else
+    $error(
+        "hyl_tracker: snoop queue positions %h with count %0d",
+        $sampled(snpq_pos_seen),
+        $sampled(snpq_count_reg)
+    );
+
+  // A front entry outside its set's queue is counted as the set's first waiter
   a_set_count :
   assert property (@(posedge clk) disable iff (rst)
       w_parked && (w_final_reason == `HYL_WAIT_SET) |-> set_count_reg == w_set_members)
   else
     $error(
         "hyl_tracker: set queue count %0d taken in decide, %0d waiters",
-        set_count_reg,
-        w_set_members
+        $sampled(set_count_reg),
+        $sampled(w_set_members)
     );
 
   // Only the head of the writeback queue takes a buffer entry directly
@@ -241,28 +301,162 @@ module hyl_tracker_chk #(
   assert property (@(posedge clk) disable iff (rst) w_valid |-> w_front == e_front[w_id])
   else $error("hyl_tracker: front place of entry %0d changed after decide", w_id);
 
-  // Front entries that wait on their set sit at the head of its queue
-  logic front_behind;
+  // Set queues. We gather the set waiters and front entries first and compare
+  // only those among themselves, because a compare of every pair of ids costs
+  // too much in the top-level runs.
+  logic [`HYL_ID_W-1:0] set_list[NUM_ALL];
+  int set_list_size;
+  logic fronts_shared;
+  logic front_off_head;
+  logic set_pos_twice;
+  logic set_pos_out;
+  logic [`HYL_ID_W-1:0] set_bad_id;
+  logic [SET_W-1:0] set_bad_set;
+  logic [`HYL_POS_W-1:0] set_bad_pos;
+  logic [`HYL_POS_W-1:0] set_bad_waiters;
+  logic set_bad_outside;
+  logic [`HYL_ID_W-1:0] front_first_id;
+  logic [`HYL_ID_W-1:0] front_second_id;
+  logic [`HYL_ID_W-1:0] front_behind_id;
+
   always_comb begin
-    front_behind = 1'b0;
+    set_list_size = 0;
     for (int i = 0; i < NUM_ALL; i++) begin
-      for (int j = 0; j < NUM_ALL; j++) begin
-        if (e_member[i] && (e_reason[i] == `HYL_WAIT_SET) && e_queue_head[i] && !e_front[i] &&
-            e_member[j] && (e_reason[j] == `HYL_WAIT_SET) && e_front[j] &&
-            (e_line[i][SET_W-1:0] == e_line[j][SET_W-1:0])) begin
-          front_behind = 1'b1;
-        end
+      set_list[i] = '0;
+      if (set_waiter[i] || e_front[i]) begin
+        set_list[set_list_size] = `HYL_ID_W'(i);
+        set_list_size++;
       end
     end
   end
 
+  always_comb begin
+    fronts_shared   = 1'b0;
+    front_off_head  = 1'b0;
+    set_pos_twice   = 1'b0;
+    set_pos_out     = 1'b0;
+    set_bad_id      = '0;
+    set_bad_set     = '0;
+    set_bad_pos     = '0;
+    set_bad_waiters = '0;
+    set_bad_outside = 1'b0;
+    front_first_id  = '0;
+    front_second_id = '0;
+    front_behind_id = '0;
+    for (int a = 0; a < set_list_size; a++) begin
+      automatic logic [`HYL_ID_W-1:0] id = set_list[a];
+      automatic logic [SET_W-1:0] entry_set = e_line[id][SET_W-1:0];
+      automatic logic [`HYL_POS_W-1:0] waiters = '0;
+      automatic logic outside = 1'b0;
+      automatic logic twice = 1'b0;
+      automatic logic out;
+
+      for (int b = 0; b < set_list_size; b++) begin
+        automatic logic [`HYL_ID_W-1:0] other = set_list[b];
+        if ((b != a) && (e_line[other][SET_W-1:0] == entry_set)) begin
+          if (e_front[id] && e_front[other] && !fronts_shared) begin
+            fronts_shared   = 1'b1;
+            front_first_id  = id;
+            front_second_id = other;
+          end
+          if (set_waiter[id] && set_waiter[other] && (e_pos[other] == e_pos[id])) twice = 1'b1;
+        end
+        if (e_line[other][SET_W-1:0] == entry_set) begin
+          if (set_waiter[other]) waiters++;
+          if (front_outside[other]) outside = 1'b1;
+        end
+      end
+
+      out = outside ? ((e_pos[id] == '0) || (e_pos[id] > waiters)) : (e_pos[id] >= waiters);
+      if (set_waiter[id] && e_front[id] && (e_pos[id] != '0) && !front_off_head) begin
+        front_off_head  = 1'b1;
+        front_behind_id = id;
+      end
+      if (set_waiter[id] && (twice || out) && !set_pos_twice && !set_pos_out) begin
+        set_bad_id      = id;
+        set_bad_set     = entry_set;
+        set_bad_pos     = e_pos[id];
+        set_bad_waiters = waiters;
+        set_bad_outside = outside;
+      end
+      if (set_waiter[id] && twice) set_pos_twice = 1'b1;
+      if (set_waiter[id] && out) set_pos_out = 1'b1;
+    end
+  end
+
+  a_one_front_per_set :
+  assert property (@(posedge clk) disable iff (rst) !fronts_shared)
+  else
+    $error(
+        "hyl_tracker: entries %0d and %0d are both front entries of set %h",
+        $sampled(front_first_id),
+        $sampled(front_second_id),
+        $sampled(e_line[front_first_id][SET_W-1:0])
+    );
+
   a_front_first :
-  assert property (@(posedge clk) disable iff (rst) !front_behind)
-  else $error("hyl_tracker: a front entry waits behind another waiter of its set");
+  assert property (@(posedge clk) disable iff (rst) !front_off_head)
+  else
+    $error(
+        "hyl_tracker: front entry %0d waits on its set at position %0d",
+        $sampled(front_behind_id),
+        $sampled(e_pos[front_behind_id])
+    );
+
+  // Exactly 0 to n-1, or 1 to n behind a front entry outside the queue
+  a_set_pos_unique :
+  assert property (@(posedge clk) disable iff (rst) !set_pos_twice)
+  else
+    $error(
+        "hyl_tracker: entry %0d shares position %0d with another waiter of set %h",
+        $sampled(set_bad_id),
+        $sampled(set_bad_pos),
+        $sampled(set_bad_set)
+    );
+
+  a_set_pos_span :
+  assert property (@(posedge clk) disable iff (rst) !set_pos_out)
+  else
+    $error(
+        "hyl_tracker: entry %0d at position %0d of set %h, with %0d waiters and front outside %0d",
+        $sampled(set_bad_id),
+        $sampled(set_bad_pos),
+        $sampled(set_bad_set),
+        $sampled(set_bad_waiters),
+        $sampled(set_bad_outside)
+    );
+
+  // Departures
+  logic w_set_member;
+  assign w_set_member = w_member && (w_old_reason == `HYL_WAIT_SET);
+
+  a_front_go :
+  assert property (@(posedge clk) disable iff (rst)
+      front_go == (w_valid && w_front && !w_set_member && !w_parked))
+  else $error("hyl_tracker: set departure %0d for entry %0d", $sampled(front_go), $sampled(w_id));
+
+  // A leave names the leaver's own queue and place
+  a_leave_pos :
+  assert property (@(posedge clk) disable iff (rst)
+      leave_valid |-> (direct_take ? ((leave_reason == `HYL_WAIT_WB) && (leave_pos == '0)) :
+      ((leave_reason == e_reason[w_id]) && (leave_pos == e_pos[w_id]))))
+  else
+    $error(
+        "hyl_tracker: leave of queue %0d at position %0d for entry %0d",
+        $sampled(leave_reason),
+        $sampled(leave_pos),
+        $sampled(w_id)
+    );
 
   c_front_rejoins_set :
   cover property (@(posedge clk) disable iff (rst)
-      w_valid && w_front && w_parked && (w_final_reason == `HYL_WAIT_SET));
+      w_valid && w_front && !w_set_member && w_parked && (w_final_reason == `HYL_WAIT_SET));
+
+  c_front_goes_before_waiters :
+  cover property (@(posedge clk) disable iff (rst) front_go && w_set_queued);
+
+  c_leave_behind_head :
+  cover property (@(posedge clk) disable iff (rst) leave_valid && (leave_pos != '0));
 
   // A slot taken beside a request asks for no pass before its report
 
@@ -470,5 +664,10 @@ bind hyl_tracker hyl_tracker_chk #(
     .w_head         (w_head_reg),
     .w_front        (w_front_reg),
     .e_queue_head   (e_queue_head),
-    .e_front        (e_front)
+    .e_front        (e_front),
+    .e_pos          (e_pos),
+    .front_go       (front_go),
+    .leave_valid    (leave_valid),
+    .leave_reason   (leave_reason),
+    .leave_pos      (leave_pos)
 );
