@@ -2601,7 +2601,10 @@ module tb_top #(
   `include "tb_tests_maint_victim.svh"
   `include "tb_tests_strided.svh"
   `include "tb_tests_fixes.svh"
+  `include "tb_tests_age.svh"
+  `include "tb_tests_age_behind.svh"
   `include "tb_tests_noninc_miss.svh"
+  `include "tb_tests_age_pair.svh"
 
   // Test selection
 
@@ -2735,6 +2738,7 @@ module tb_top #(
       "t_order_snpq_set_class": t_order_snpq_set_class();
       "t_order_set_rejoin":    t_order_set_rejoin();
       "t_order_set_rejoin_young": t_order_set_rejoin_young();
+      "t_order_behind_head":   t_order_behind_head();
       "t_lone_upgrade":        t_lone_upgrade();
       "t_corner_maint_wait":   t_corner_maint_wait();
       "t_corner_upgrade_wait": t_corner_upgrade_wait();
@@ -2754,6 +2758,8 @@ module tb_top #(
       "t_maint_victim_lock":   t_maint_victim_lock();
       "t_reset_regs":          t_reset_regs();
       "t_order_wb_rejoin_age": t_order_wb_rejoin_age();
+      "t_order_front_age":     t_order_front_age();
+      "t_order_front_pair":    t_order_front_pair();
       "t_noninc_owner_snoop_first": t_noninc_owner_snoop_first();
       "t_read_events_once":    t_read_events_once();
       default:              $fatal(1, "unknown test %s", test_name);
