@@ -207,7 +207,7 @@ module hyl_tracker_chk #(
         if (snpq_pos_seen[e_pos[i]]) snpq_pos_twice = 1'b1;
         snpq_pos_seen[e_pos[i]] = 1'b1;
       end
-      if ((set_waiter[i] || e_front[i]) && (e_line[i][SET_W-1:0] == w_set)) begin
+      if (set_waiter[i] && (e_front[i] || !w_front) && (e_line[i][SET_W-1:0] == w_set)) begin
         w_set_members++;
         if (set_waiter[i]) w_set_queued = 1'b1;
       end
@@ -252,7 +252,7 @@ module hyl_tracker_chk #(
         $sampled(snpq_count_reg)
     );
 
-  // A front entry outside its set's queue is counted as the set's first waiter
+  // For a front entry's pass only the set's front entries on the set count
   a_set_count :
   assert property (@(posedge clk) disable iff (rst)
       w_parked && (w_final_reason == `HYL_WAIT_SET) |-> set_count_reg == w_set_members)
@@ -367,7 +367,7 @@ module hyl_tracker_chk #(
         end
       end
 
-      out = outside ? ((e_pos[id] == '0) || (e_pos[id] > waiters)) : (e_pos[id] >= waiters);
+      out = e_pos[id] >= waiters;
       if (set_waiter[id] && e_front[id] && (e_pos[id] != '0) && !front_off_head) begin
         front_off_head  = 1'b1;
         front_behind_id = id;
@@ -403,7 +403,7 @@ module hyl_tracker_chk #(
         $sampled(e_pos[front_behind_id])
     );
 
-  // Exactly 0 to n-1, or 1 to n behind a front entry outside the queue
+  // Exactly 0 to n-1, whether or not a front entry waits outside the queue
   a_set_pos_unique :
   assert property (@(posedge clk) disable iff (rst) !set_pos_twice)
   else
