@@ -2605,6 +2605,7 @@ module tb_top #(
   `include "tb_tests_age_behind.svh"
   `include "tb_tests_noninc_miss.svh"
   `include "tb_tests_age_pair.svh"
+  `include "tb_tests_age_io.svh"
 
   // Test selection
 
@@ -2760,6 +2761,7 @@ module tb_top #(
       "t_order_wb_rejoin_age": t_order_wb_rejoin_age();
       "t_order_front_age":     t_order_front_age();
       "t_order_front_pair":    t_order_front_pair();
+      "t_order_io_write_set":  t_order_io_write_set();
       "t_noninc_owner_snoop_first": t_noninc_owner_snoop_first();
       "t_read_events_once":    t_read_events_once();
       default:              $fatal(1, "unknown test %s", test_name);
