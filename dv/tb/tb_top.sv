@@ -2606,6 +2606,7 @@ module tb_top #(
   `include "tb_tests_noninc_miss.svh"
   `include "tb_tests_age_pair.svh"
   `include "tb_tests_age_snpq.svh"
+  `include "tb_tests_age_io.svh"
 
   // Test selection
 
@@ -2762,6 +2763,7 @@ module tb_top #(
       "t_order_front_age":     t_order_front_age();
       "t_order_front_pair":    t_order_front_pair();
       "t_order_snpq_head_miss": t_order_snpq_head_miss();
+      "t_order_io_write_set":  t_order_io_write_set();
       "t_noninc_owner_snoop_first": t_noninc_owner_snoop_first();
       "t_read_events_once":    t_read_events_once();
       default:              $fatal(1, "unknown test %s", test_name);
