@@ -206,8 +206,10 @@ so does a request pass that parks in either queue while its set has no
 waiters. Every waiter that parks on the set after that is younger. While
 the front entry waits outside the set's queue, S1 takes the ways of its
 class mask, as the masks are then, out of the candidates of every other
-pass on the set. A younger pass may still take a way that the front entry
-may not. Once the front entry has its buffer entry or its snoop place, its
+pass on the set, except a way that the pass's own entry holds already (a
+non-inclusive miss that chooses its way again once its filter victim has
+answered keeps the one it holds). A younger pass may still take a way that
+the front entry may not. Once the front entry has its buffer entry or its snoop place, its
 pass goes as its set's head and chooses a way ahead of the set's waiters.
 If it takes one, the set's head is woken, since the ways held back for it
 are open again. If it finds no way it parks on the set again at position 0,

@@ -149,15 +149,28 @@ module hyl_tag_front #(
 
   // An I/O write that misses may only take a way of the I/O mask. The ways
   // that the set's front entry may take stay out while it waits for a
-  // writeback buffer entry or a snoop queue place, with the masks of now.
+  // writeback buffer entry or a snoop queue place, with the masks of now,
+  // except the way that the pass's own entry holds already.
   wire s1_io_write = s1_op[2] && (s1_op[1:0] != 2'b00);
   wire [`HYL_WAYS-1:0] front_ways = ({`HYL_WAYS{front_classes[0]}} & cfg_cos_masks[0+:`HYL_WAYS]) |
       ({`HYL_WAYS{front_classes[1]}} & cfg_cos_masks[`HYL_WAYS+:`HYL_WAYS]) |
       ({`HYL_WAYS{front_classes[2]}} & cfg_cos_masks[2*`HYL_WAYS+:`HYL_WAYS]) |
       ({`HYL_WAYS{front_classes[3]}} & cfg_cos_masks[3*`HYL_WAYS+:`HYL_WAYS]) |
       ({`HYL_WAYS{front_classes[4]}} & cfg_io_mask);
+  wire [`HYL_ENTRIES-1:0] s1_entry_hot = {{(`HYL_ENTRIES - 1) {1'b0}}, !s1_id_reg[`HYL_ID_W-1]} <<
+      s1_id_reg[`HYL_ENTRY_W-1:0];
+  reg [`HYL_WAYS-1:0] own_way;
+  integer holder;
+  always @(*) begin
+    own_way = {`HYL_WAYS{1'b0}};
+    for (holder = 0; holder < `HYL_ENTRIES; holder = holder + 1) begin
+      if (s1_entry_hot[holder] && ent_holds[holder]) begin
+        own_way[ent_way[holder*`HYL_WAY_W+:`HYL_WAY_W]] = 1'b1;
+      end
+    end
+  end
   assign s1_allowed = (s1_io_write ? cfg_io_mask : cfg_cos_masks[s1_cos*`HYL_WAYS+:`HYL_WAYS]) &
-      ~front_ways;
+      ~(front_ways & ~own_way);
 
   // A wake event met while the pass was the arbiter's candidate counts too
   assign s1_evt = s1_held_evt_reg || mask_update || (rel_valid && (rel_set == s1_set));
