@@ -680,11 +680,9 @@ and pipeline models".
        another class that parked meanwhile. The younger miss takes the next
        free way first.
      - ordering
-     - Such a waiter becomes a front entry of its set, kept in two spare
-       codes of the entry state, and rejoins the set's queue behind the other
-       front entries and ahead of every other waiter. A younger waiter that
-       needs neither resource can still take a way while the older one waits
-       (listed in the README's known issues).
+     - Such a waiter becomes the front entry of its set, kept in two spare
+       codes of the entry state, and rejoins the set's queue at its head.
+       Rows 62 to 64 close the cases that this fix left open.
      - ``t_order_wb_rejoin_age``, ``t_order_set_rejoin_young``,
        ``t_order_snpq_set_class``
    * - 61
@@ -699,3 +697,62 @@ and pipeline models".
        slice, so it follows the built tree at each corner. Sign-off reports
        the tree's latency and the hold buffers.
      - ``make pnr-all`` (Hauyne LLC layout, "Results")
+   * - 62
+     - W1, the oldest waiter of set S, waits for a writeback buffer entry
+       outside the set's queue, and Y of another class waits on S behind
+       it. When a way that both classes may take comes free, Y is woken as
+       the set's new head and takes it while W1 still waits.
+     - ordering
+     - While a set's front entry waits outside the set's queue, S1 takes the
+       ways of its class mask, as the masks are then, out of the candidates
+       of every other pass on the set, except a way that the pass's own
+       entry holds already, so a younger pass takes only ways the front
+       entry may not. A front entry that goes on wakes the set's head.
+     - ``t_order_front_age``, ``t_order_set_wb_leave``
+   * - 63
+     - W1 leaves the queue of set S for a writeback buffer entry, W2 is woken
+       as the new head and leaves it for a snoop queue place, and W2 gets
+       its place first. Both are front entries, so W2 parks on S again ahead
+       of W1 and takes the next way first.
+     - ordering
+     - A set has at most one front entry. Decide finds, over the set compares
+       of the set count, whether the set has a front entry outside its
+       queue, and the write stage registers it (one flop). A request pass
+       held for a buffer entry or a snoop place meanwhile parks on the set
+       instead and keeps its age there.
+     - ``t_order_front_pair``
+   * - 64
+     - A retried waiter of set S behind its head leaves the set's queue,
+       because its pass goes on (for example an I/O read of a line that was
+       locked as a victim). Every waiter of S counted down, those ahead of it
+       too, so two waiters reached position 0 and the younger could take a
+       way first.
+     - ordering
+     - Every leave carries the position of the entry that leaves, and only
+       the waiters behind it move up. A retried waiter behind the head whose
+       pass is held for a buffer entry or a snoop place keeps its place in
+       the set's queue.
+     - ``t_order_behind_head``
+   * - 65
+     - Non-inclusive build. Y waits at the head of set S, and the holder of
+       way v, in both Y's class and the I/O mask, retires. An I/O write to a
+       line of S that a core holds and the LLC does not wins the pipeline
+       first. Its path back-invalidates the line's filter entry and took its
+       LLC victim without the set-wait check, so it took v and Y parked
+       again.
+     - ordering
+     - That path parks behind the set's waiters when it misses the LLC, as
+       every other miss does.
+     - ``t_order_io_write_set``
+   * - 66
+     - N's hit in set S needs snoops and waits for a snoop queue place while
+       Z and Y1 wait on S. Z takes N's line's way, and when N has its place
+       its pass misses. As the snoop queue's head it passed the set-wait
+       check like the set's head and took a way ahead of Y1.
+     - ordering
+     - The snoop queue's head no longer passes as its set's head. With one
+       front entry per set and held passes parking on their set, the two
+       queues cannot keep sending each other's heads back, which was the
+       reason for the exception.
+     - ``t_order_snpq_head_miss``, ``t_order_snpq_set_leave``,
+       ``t_held_writes``

@@ -689,8 +689,8 @@ it takes its way, or leaves the set's queue for a writeback buffer entry or
 a snoop queue place, the next waiter of the queue is woken at once. A waiter
 that kept its age while it waited for either wakes the oldest waiter of its
 set again when it takes its way. A request that would wait for either while
-an older waiter of its set waits for one parks on its set instead, behind
-that waiter, and keeps its age there.
+an older waiter of its set waits for one parks on its set instead, at the
+tail of the set's queue, and keeps its age there.
 The non-inclusive build also wakes the oldest waiter of every set when a
 filter way or the victim way of a WriteBack comes free.
 
