@@ -110,48 +110,42 @@ Results
 
 Measured on this RTL and these constraints. ``make pnr-all`` ran both builds
 one after the other, the inclusive slice at 45% core utilization and the
-non-inclusive one at 40%, while the test suite ran beside it (load average
-about 16 to 18 on eight cores). The inclusive slice passed every check. The
-non-inclusive one stopped before sign-off: detailed routing left 270
-violations after its last round, near the channel between the data bank
-macros and the fill buffer's macros at the die edge, where global routing had
-reported its tightest area, and parasitic extraction then refused the layout
-for 202 shorts. Its core utilization was lowered to 36%, and ``make pnr
-PNR_BUILD=noninc`` passed every check on an otherwise free machine.
+non-inclusive one at 36%, while the test suite and then the random
+regression ran beside it (load average about 11 to 14 on eight cores). Both
+slices passed every check.
 
 ====================================  ==================  =====================
 Figure                                Inclusive           Non-inclusive
 ====================================  ==================  =====================
 Core utilization                      45%                 36%
-Cells after layout                    181,165             244,324
+Cells after layout                    184,157             249,094
 Macros                                40                  40
-Cell area (um\ :sup:`2`)              42,007              50,857
+Cell area (um\ :sup:`2`)              42,310              51,318
 Setup at WC: WNS, TNS (ps)            0, 0                0, 0
-Setup at WC: worst slack (ps)         +524.6              +389.9
-Hold at WC: worst slack (ps)          +55.5               +46.9
-Setup at BC: worst slack (ps)         +1,208.5            +1,169.4
-Hold at BC: worst slack (ps)          +20.3               +11.5
-Clock latency at WC (ps)              283.7 to 578.0      258.9 to 532.4
-Clock latency at BC (ps)              175.0 to 345.4      160.2 to 322.5
-Hold buffers                          2,911               1,438
-Signal nets                           185,070             248,240
+Setup at WC: worst slack (ps)         +415.7              +557.2
+Hold at WC: worst slack (ps)          +34.3               +43.1
+Setup at BC: worst slack (ps)         +1,184.3            +1,187.1
+Hold at BC: worst slack (ps)          +17.5               +18.6
+Clock latency at WC (ps)              263.2 to 562.8      257.1 to 580.0
+Clock latency at BC (ps)              163.6 to 326.9      160.5 to 333.8
+Hold buffers                          3,609               2,254
+Signal nets                           188,029             252,981
 Unrouted nets                         0                   0
 Design rule violations                0                   0
 Equivalence, routed netlist and RTL   Equivalent          Equivalent
 Reset from X, synthesized netlist     Outputs known       Outputs known
 Reset from X, routed netlist          Outputs known       Outputs known
-Run time of ``make pnr``              14 minutes          6 minutes
+Run time of ``make pnr``              18 minutes          22 minutes
 ====================================  ==================  =====================
 
-With the port delays counted from a leaf of the tree, repair inserted 2,911
-and 1,438 hold buffers, where the earlier constraints, which counted from the
-clock port, had needed 17,858 and 28,729. The worst inclusive setup path at WC
-starts at an input, a snoop response flit, and ends in a tracker entry's
-state: its launch counts from the reference leaf at 561.9 ps and its capture
-register sees the clock at 539.0 ps. The worst non-inclusive one runs from
-the lookup's RRPV register to the DRRIP selector. Sign-off counts the hold
-buffers by the names that repair gives them, and the repair logs report the
-same totals.
+With the port delays counted from a leaf of the tree, repair inserted 3,609
+and 2,254 hold buffers, where constraints that counted from the clock port
+had needed 17,858 and 28,729 on an earlier RTL. The worst setup path at WC
+ends in the tracker's set count, which decide takes over the set waiters of
+the decide stage's set, in both builds: it starts at the decide stage's id
+in the inclusive slice and at a tracker entry's state in the non-inclusive
+one. Sign-off counts the hold buffers by the names that repair gives them.
+No ECO or metal-change script exists in the tree, so the layout needs none.
 
 Gate-level test of the top
 --------------------------
@@ -179,22 +173,21 @@ testbench's wait for the end of initialization follows its ``SET_W``
 parameter, which the target sets to the netlist's 32 sets.
 
 ``make gate-test`` on this RTL gave these results, on a machine shared with
-the coverage run and the layout run (times are wall time):
+the random regression (times are wall time):
 
 ================================  =====================  ======================
 Figure                            Inclusive              Non-inclusive
 ================================  =====================  ======================
-Cells of the top after synthesis  1,437,001              1,929,885
-Flops of the top                  313,356                423,140
-``t_smoke`` (seed 1)              passed, 44 s           passed, 16 s
-``t_hit_latency`` (seed 1)        passed, 34 s, 16       passed, 32 s, 16
+Cells of the top after synthesis  1,464,459              1,963,316
+Flops of the top                  313,340                423,117
+``t_smoke`` (seed 1)              passed, 12 s           passed, 11 s
+``t_hit_latency`` (seed 1)        passed, 26 s, 16       passed, 28 s, 16
                                   cycles                 cycles
-``t_random_shared``               seed 21: passed, 107   seed 22: passed, 74 s
-                                  s
+``t_random_shared``               seed 21: passed, 64 s  seed 22: passed, 83 s
 Commits checked by the model      1,573                  1,606
 ================================  =====================  ======================
 
-The whole target took 33 minutes.
+The whole target took 18 minutes.
 
 The target is outside CI, because its two builds take about 17 minutes on a
 loaded machine, against the ten minutes that CI aims at in all.
@@ -224,23 +217,22 @@ path. It also counts the flops of each unit (design description, "Flop
 budget") and fails if a slice reaches 8,000. A missing report, section or
 line that it cannot read fails the target.
 
-Measured by ``make synth`` on an earlier RTL, before the merged memory read
-completion register and the latest mends (both builds, two runs at a
-time, on a machine shared with smaller test runs, so the run times are wall
-times under load):
+Measured by ``make synth`` on this RTL (both builds, two runs at a time, on a
+machine shared with the random regression, so the run times are wall times
+under load):
 
 =================================  =================  =================
 Figure                             Inclusive          Non-inclusive
 =================================  =================  =================
-Worst slack                        -568.8 ps          -573.1 ps
-Total negative slack               -266,369 ps        -504,574 ps
-Failing endpoints                  2,158              3,486
-Worst slack after fan-out repair   -342.4 ps          -334.3 ps
-Total negative slack after repair  -126,076 ps        -126,676 ps
-Synthesis' estimate of the layout  +1.0 ps            +3.8 ps
-Flops per slice                    7,545              7,889
-Flops in the design                82,787             85,539
-Run time, first and repair run     606 s, 727 s       884 s, 587 s
+Worst slack                        -383.3 ps          -498.9 ps
+Total negative slack               -155,295 ps        -92,704 ps
+Failing endpoints                  1,169              1,097
+Worst slack after fan-out repair   -331.4 ps          -194.6 ps
+Total negative slack after repair  -100,685 ps        -4,591 ps
+Synthesis' estimate of the layout  +109.7 ps          +132.9 ps
+Flops per slice                    7,542              7,885
+Flops in the design                82,763             85,507
+Run time, first and repair run     1,475 s, 1,190 s   1,661 s, 1,219 s
 =================================  =================  =================
 
 The clock is not met in either build. After repair the worst paths are
@@ -251,44 +243,37 @@ repair.
 ==================  =====================  =====================  ==================================
 Unit                Inclusive              Non-inclusive          Worst path
 ==================  =====================  =====================  ==================================
-Tag pipeline        -568.8, -342.4 ps      -573.1, -334.3 ps      the arbiter's candidate set and
+Tag pipeline        -332.2, -331.4 ps      -498.9, -194.6 ps      the arbiter's candidate set and
                                                                   valid through the pre-select
                                                                   (set compares, bank rules, class
                                                                   priority, 40-way round-robin) into
                                                                   the candidate register
-Tracker             -428.1, -198.7 ps      -422.4, -310.7 ps      a snoop response or an entry's
-                                                                  ``agent_reg`` through the CompAck
-                                                                  and retirement checks into other
-                                                                  entries' ``state_reg``
-Memory handler      -257.4, -209.3 ps      -327.6, -190.0 ps      tracker state through the
+Tracker             -383.3, -135.0 ps      -255.0, -146.8 ps      the registered retirement pick
+                                                                  through the retirement checks
+                                                                  into the entries' ``state_reg``
+Memory handler      -115.5, -299.2 ps      -208.8, +23.6 ps       tracker state through the
                                                                   round-robin send pick to the
                                                                   writeback lines and fence marks
-Replacement         +499.1, +503.4 ps      -219.0, -287.9 ps      ``u_lookup.d_cand_reg`` to the
+Replacement         +988.5, +1,157.5 ps    -22.6, -159.7 ps       ``u_lookup.d_rrpv_reg`` to the
                                                                   DRRIP selector
-Maintenance walker  -468.0, -6.3 ps        -191.8, +187.4 ps      ``request_line_reg`` to
+Maintenance walker  -182.6, +132.9 ps      +26.3, +301.3 ps       ``request_line_reg`` to
                                                                   ``request_valid_reg``
-Fabric              +80.7, -7.7 ps         -79.8, -33.9 ps        the tracker's completion pointer
+Fabric              +51.3, +180.8 ps       -5.4, +346.6 ps        the tracker's completion pointer
                                                                   through the round-robin pick to a
                                                                   destination's credit counter
 ==================  =====================  =====================  ==================================
 
-Against the RTL before the two-cycle arbitration (-362.2 and -357.1 ps after
-repair), the pass arbiter's path is shorter by about 20 ps only. Its input
-registers are now the candidate's set and valid bit instead of the S1 line,
-but the pre-select still holds the set compares, the bank rules, the class
-priority, the round-robin and the candidate's set mux in one cycle, 34 to 39
-cells deep. The tracker's worst path after repair fell by about 45 to 160 ps
-with the registered retirement pick, and the memory read completion
-registered at the slice input took the memory port's read ID net off the
-first run's worst path (-964.9 ps before). The senders' round-robin picks
-cost the memory handler's writeback lines and fence marks about 320 ps and
-put the fabric's completion credit counters, which take the pick through the
-slice's response output, on the failing list too. The
-coherence engine, the data array, the data buffer, the memory ports, the
-I/O bridge and the register block have no failing endpoint. Synthesis' own
-estimate of the layout, which counts the buffers left to layout and the
-clock tree, puts the worst path at +1.0 ps (inclusive) and +3.8 ps
-(non-inclusive).
+The set waiters' age mends add one flop a slice (the write stage's record of
+a front entry outside the set's queue) and the class ways of that front entry
+to S1's candidate mask. Neither is on a worst path of the table above, and
+the other failing endpoints were not read one by one. On the earlier
+RTL, before the merged memory read completion register and the latest mends,
+the same target gave -568.8 and -573.1 ps before buffering and -342.4 and
+-334.3 ps after repair, with 7,545 and 7,889 flops a slice. The coherence
+engine, the data array, the data buffer, the memory ports, the I/O bridge and
+the register block have no failing endpoint. Synthesis' own estimate of the
+layout, which counts the buffers left to layout and the clock tree, puts the
+worst path at +109.7 ps (inclusive) and +132.9 ps (non-inclusive).
 
 Synthesis moves by more than 100 ps between runs on equal logic. The RTL
 that ``make -C formal equiv-rev`` proved equal to the one before it (the

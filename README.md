@@ -47,9 +47,11 @@ the presence of private copies.
 
 Every figure in the results table names the make target that measured it.
 `make lint`, `make test`, `make elab`, `make mutants`, `make formal-quick`,
-`make formal`, `make pnr-all` and `make model` were run on this RTL.
-`make regress`, `make gate-test`, `make coverage` and `make synth` were not,
-so their rows give the figures of earlier RTL, as each row says. The full
+`make formal`, `make pnr-all`, `make synth`, `make regress` and
+`make gate-test` were run on this RTL. `make coverage` was not, and `make
+model` was last run on the RTL before this release's mends of the set
+waiters' age, which its models do not contain, so the coverage and model
+rows give the figures of earlier RTL, as each row says. The full
 design does not meet the 2.5 ns clock in synthesis. This and the other open
 points are listed with their reasons under Known issues.
 
@@ -182,18 +184,18 @@ runs each step.
 | All traffic in one tag bank, WriteBacks and fills among reads, worst retirement | the specification's retirement bound (26,560 cycles in the test) | 728 cycles inclusive, 967 non-inclusive | `make test` (t_one_tag_bank) |
 | Whole-cache flush under saturating core and I/O traffic, cycles | the specification's walk bound (17.3 M inclusive, 30.8 M non-inclusive in the test) | 68,568 inclusive, 120,438 non-inclusive | `make test` (t_maint_flush_saturated) |
 | One-line range flush under traffic, from the start write to the interrupt, memory latency fixed at 40 cycles | none set | 73 inclusive, 74 non-inclusive | `make test` (t_maint_range_addr) |
-| Random regression, three tests, 50 seeds of 100,000 cycles in each build | every run passes | 300 of 300 runs pass (seeds 1001 to 1050), 152 minutes on four jobs, on the RTL before this release's mends of the reset of the ECC logs, the non-inclusive miss order, the read events, the pending-write compare and the set waiters' age; the round-robin checker's wait check for late-pointer arbiters was added after these runs | `make regress` |
-| Proofs | every task decides and passes | 37 of 37 pass, the longest in 61.8 s (hyl_io_read@order), four jobs at a time | `make formal` |
-| Protocol, credit and pipeline models | every run passes | 11 of 11 runs pass | `make model` |
-| Line and branch coverage of each RTL file | 90% | not measured on this RTL: the run failed on its build time-out (see known issues); on an earlier RTL, run in parts, every file with points at 90% or more, 99.6% of lines and 99.8% of branches in all | `make coverage` (Coverage, "Results") |
+| Random regression, three tests, 50 seeds of 100,000 cycles in each build | every run passes | 300 of 300 runs pass (seeds 1001 to 1050), 83 minutes on four jobs beside the layout and the full synthesis | `make regress` |
+| Proofs | every task decides and passes | 37 of 37 pass, the longest in 445.4 s (hyl_io_read@order) on a machine shared with the full synthesis and the regression | `make formal` |
+| Protocol, credit and pipeline models | every run passes | 11 of 11 runs pass, before this release's mends of the set waiters' age, which the models do not contain | `make model` |
+| Line and branch coverage of each RTL file | 90% | not measured on this RTL, which the run did not reach (see known issues); on an earlier RTL, run in parts, every file with points at 90% or more, 99.6% of lines and 99.8% of branches in all | `make coverage` (Coverage, "Results") |
 | Cover points of the test plan | every point hit | not measured on this RTL (see known issues); 46 of 46 on an earlier RTL | `make coverage` (Coverage, "Results") |
 | Metadata per LLC line, inclusive | 56 bits | 45 bits | by construction (Hauyne LLC design, "Metadata and SRAM budget") |
 | Metadata per filter entry, non-inclusive | 44 bits | 42 bits | by construction (Hauyne LLC design, "Metadata and SRAM budget") |
-| Flops per slice | under 8,000 | 7,545 inclusive, 7,889 non-inclusive on an earlier RTL, before the merged completion register and this release's mends; a run on a later RTL stopped after its first job counted 7,544 inclusive; by the RTL's own count this release's mends add no register and take one bit out of the tracker | `make synth` |
-| Full design at 2.5 ns, slow corner, before buffering | no negative slack | worst slack -568.8 ps inclusive, -573.1 ps non-inclusive (missed), on an earlier RTL, before the merged completion register and this release's mends | `make synth` |
-| Full design at 2.5 ns, slow corner, after fan-out repair | no negative slack | worst slack -342.4 ps inclusive, -334.3 ps non-inclusive (missed), on an earlier RTL, before the merged completion register and this release's mends | `make synth` |
-| One slice at `SET_W = 5`, 2.5 ns, WC and BC corners, port delays counted from a leaf of the clock tree | no negative slack | inclusive (45% core utilization): setup +524.6 ps WC, hold +20.3 ps BC worst, 2,911 hold buffers; non-inclusive: 270 router violations left at 40% in `make pnr-all`, then at 36% setup +389.9 ps WC, hold +11.5 ps BC worst, 1,438 hold buffers; both then routed with no DRC violation, proved equal to the RTL and leaving reset with every control output known | `make pnr-all`, `make pnr PNR_BUILD=noninc` (Hauyne LLC layout, "Results") |
-| Top-level tests on a synthesized netlist of the top at `SET_W = 5` | pass | t_smoke, t_hit_latency (16 cycles) and one t_random_shared seed pass in both builds, on the RTL before this release's mends | `make gate-test` (Hauyne LLC layout, "Gate-level test of the top") |
+| Flops per slice | under 8,000 | 7,542 inclusive, 7,885 non-inclusive | `make synth` |
+| Full design at 2.5 ns, slow corner, before buffering | no negative slack | worst slack -383.3 ps inclusive, -498.9 ps non-inclusive (missed) | `make synth` |
+| Full design at 2.5 ns, slow corner, after fan-out repair | no negative slack | worst slack -331.4 ps inclusive, -194.6 ps non-inclusive (missed) | `make synth` |
+| One slice at `SET_W = 5`, 2.5 ns, WC and BC corners, port delays counted from a leaf of the clock tree | no negative slack | inclusive (45% core utilization): setup +415.7 ps WC, hold +17.5 ps BC worst, 3,609 hold buffers; non-inclusive (36%): setup +557.2 ps WC, hold +18.6 ps BC worst, 2,254 hold buffers; both routed with no DRC violation, proved equal to the RTL and leaving reset with every control output known | `make pnr-all` (Hauyne LLC layout, "Results") |
+| Top-level tests on a synthesized netlist of the top at `SET_W = 5` | pass | t_smoke, t_hit_latency (16 cycles) and one t_random_shared seed pass in both builds | `make gate-test` (Hauyne LLC layout, "Gate-level test of the top") |
 
 ## Known issues
 
@@ -207,29 +209,16 @@ other gap is listed with its reason.
   would need the entry's one writeback buffer entry. In the dirty stream test
   this is about 7% of filter victims, and the non-inclusive dirty stream
   figure (85.6%) is only 0.6 points above its target.
-- `make synth` was not run on this RTL. Its last full run was on the RTL
-  before the merged memory read completion register (seven register bits in
-  the RTL, which synthesis had already merged), the action tables without
-  the head test on a request pass, and this release's mends. The mends add
-  no register: the ECC logs' row and bank fields gain a reset arm, the
-  pending-write list keeps a fold of the whole line in the same 16 bits, the
-  read events pulse at the commit, the snoop-first miss reuses the entry's
-  filter states and the tag's dirty bit of its invalid way, and the set
-  waiters' front state takes two spare codes of the entry state, with one
-  register bit fewer in the tracker's write stage. A later run of the four
-  synthesis jobs was stopped after its first job (inclusive, before
-  buffering: 82,779 flops in the design and -693.5 ps) to give the coverage
-  run memory.
 - The full design misses the 2.5 ns clock in synthesis in both builds, before
   buffering and after fan-out repair. After repair the worst paths are bound
   by logic depth. They run through the pass arbiter's pre-select (from the
   candidate's set and valid bit through the set compares, the bank rules, the
   class priority and the 40-way round-robin into the candidate register), the
-  tracker (from a snoop response or an entry's agent into other entries'
-  state), the replacement selector of the non-inclusive build, the memory
-  handler's writeback lines and fence marks behind the tracker's round-robin
-  send pick, the fabric's completion credit counters behind the round-robin
-  completion pick, and the inclusive walker. The figure of each unit is in
+  tracker (from the registered retirement pick into the entries' state), the
+  replacement selector of the non-inclusive build and the memory handler's
+  writeback lines and fence marks behind the tracker's round-robin send
+  pick. Before repair the inclusive walker and the fabric's completion
+  credit counters of the non-inclusive build fail too. The figure of each unit is in
   the Hauyne LLC layout description ("Synthesis of the full design"). Two
   rounds of local restructuring and then the two-cycle arbitration, the
   registered retirement pick, the registered read completion and the single
@@ -257,9 +246,12 @@ other gap is listed with its reason.
   600 s limit of a task is wall time, so a loaded machine can fail a proof
   that decides in a few minutes: on an earlier RTL hyl_io_read@order used
   about 160 s of processor time in each of two runs at load averages of 15
-  to 19 and hit the limit both times. On this RTL it took 61.8 s.
-- `make coverage` was not run on this RTL. Its last run, on an earlier RTL,
-  failed because
+  to 19 and hit the limit both times. On this RTL it took 445.4 s beside the
+  full synthesis and the regression, and 61.8 s on the previous RTL on a
+  free machine.
+- `make coverage` was not run on this RTL, because the layout, the full
+  synthesis and the regression held the machine's cores and memory for the
+  time this release had. Its last run, on an earlier RTL, failed because
   both top-level Verilator builds hit the script's 90-minute build time-out
   on a machine shared with the layout run and the regression, after three
   earlier starts had been stopped for testbench code that the coverage
@@ -310,18 +302,23 @@ other gap is listed with its reason.
   (740) and hyl_slice_pipe.v (640) are over 600 lines, mostly port lists,
   wire declarations and instance connections. The tracker's logic is about
   500 lines.
-- A waiter that leaves its set's queue for a writeback buffer entry or a
-  snoop queue place comes back ahead of the younger waiters of its set, but
-  while it waits the set's queue moves on. A younger waiter that needs
-  neither resource can then take a way that the older one may use, because
-  the tracker does not know the older waiter's class mask, and the tag
-  pipeline would have to take those ways out of the younger pass's
-  candidates. Two such waiters of one set that come back out of age order,
-  one from each resource, also park on the set again in the order in which
-  they came back. No test was written for either case.
-- A set waiter that leaves its set's queue from behind its head (a retried
-  waiter whose pass turns into a hit) moves the waiters ahead of it up by
-  one place, which reading the tracker showed. No test reaches it.
+- In the non-inclusive build the age rule holds back only the LLC ways of
+  a waiting front entry's class, not the filter ways. While the oldest
+  waiter of a set waits for a writeback buffer entry or a snoop queue place,
+  a younger pass that needs a filter way can take one that the older
+  waiter may also take. Filter ways carry no class mask, so holding them
+  back would keep every younger miss of the set waiting, which
+  t_order_set_wb_leave (a younger waiter of another class takes its way
+  meanwhile) does not allow. The specification's rule names filter ways
+  too. The non-inclusive hit round of t_order_set_rejoin reaches the case
+  (H's hit takes a filter way while W1 waits for a buffer entry) and
+  checks the order of the LLC ways only.
+- In the non-inclusive build a WriteBack slot whose dirty LLC victim goes
+  through the victim writer stops being its set's front entry with the
+  pass that claims the writer. Once the writer has sent the victim, a
+  younger miss of the set that the send wakes can take that way before the
+  slot's last pass, which then parks behind it. Reading the design found
+  this, and no test reaches it.
 - In the non-inclusive build a miss that snoops its line's holders first
   sends the snoops from its FILL pass, one pass after the decision, because
   a request pass held for a snoop queue place would leave its set's queue.
