@@ -148,10 +148,16 @@ folder after every run. Each build and run has a wall-clock limit of
 testbench's cycle watchdog.
 
 On this RTL the test command, run as the CI script runs it on a clean clone
-with an empty home folder, passed in 9.8 minutes on a free machine with
-eight cores (17.5 minutes in a run beside a layout): lint, the 272 tests
-(all passed), elab, the 100 mutant rows (95 killed, the five proved rows
-survived) and formal-quick (28 of 28).
+with an empty home folder, passed in 32.7 minutes on eight cores with no
+other job running: lint, the 281 tests (all passed), elab, the 100 mutant
+rows (95 killed, the five proved rows survived) and formal-quick (28 of 28).
+That is over the half hour that CI aims at. In that run the tests took
+11,859 s of simulation in all against 6,170 s on the previous RTL (the
+longest test 258.6 s against 127.1 s, and tests whose RTL paths did not
+change, such as t_maint_flush_saturated, took twice as long too), while the
+nine tests this release adds took 277 s of it. The machine ran slower than
+in the earlier runs, and the cause was not found. The run was not
+repeated.
 
 Outside CI, `make regress` runs every random test on 50 seeds of 100,000
 cycles in both builds, `make model` runs the Murphi models (it needs the
