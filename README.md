@@ -154,9 +154,10 @@ rows (95 killed, the five proved rows survived) and formal-quick (28 of 28).
 That is over the half hour that CI aims at. In that run the tests took
 11,859 s of simulation in all against 6,170 s on the previous RTL (the
 longest test 258.6 s against 127.1 s), while the nine tests this release
-adds took 277 s of it. Nearly every test took about twice as long as in the
-run of this RTL's suite earlier the same day, so the machine ran slower,
-but the cause was not found. The run was not repeated.
+adds took 277 s of it. Against the run of the same suite on this RTL some
+hours before (6,306 s in all, four jobs beside the layout), 216 of the 281
+tests took at least 1.5 times as long, so the machine ran slower, but the
+cause was not found. The run was not repeated.
 
 Outside CI, `make regress` runs every random test on 50 seeds of 100,000
 cycles in both builds, `make model` runs the Murphi models (it needs the
