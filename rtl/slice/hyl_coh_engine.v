@@ -52,6 +52,7 @@ module hyl_coh_engine #(
     input wire       d_vw_read,
     input wire       d_vw_mine,
     input wire       d_vw_free,
+    input wire       d_front_filter,
 
     output reg  [    `HYL_ACT_W-1:0] a_act,
     output reg  [   `HYL_WAIT_W-1:0] a_reason,
@@ -511,7 +512,8 @@ module hyl_coh_engine #(
         d_holds,
         d_vw_read,
         d_vw_mine,
-        d_vw_free
+        d_vw_free,
+        d_front_filter
       };
     end else begin : g_filter_table
       wire [    `HYL_ACT_W-1:0] f_act;
@@ -578,6 +580,7 @@ module hyl_coh_engine #(
           .d_vw_read          (d_vw_read),
           .d_vw_mine          (d_vw_mine),
           .d_vw_free          (d_vw_free),
+          .d_front_filter     (d_front_filter),
           .a_act              (f_act),
           .a_reason           (f_reason),
           .a_retry_ok         (f_retry_ok),

@@ -48,6 +48,7 @@ module hyl_filter_actions (
     input wire       d_vw_read,
     input wire       d_vw_mine,
     input wire       d_vw_free,
+    input wire       d_front_filter,
 
     output reg  [    `HYL_ACT_W-1:0] a_act,
     output reg  [   `HYL_WAIT_W-1:0] a_reason,
@@ -699,8 +700,10 @@ module hyl_filter_actions (
           a_need_wb    = d_vict_valid && d_vict_dirty;
           a_way_sel    = `HYL_WAYSEL_VICTIM;
         end
-      end else if (((!owned && !d_sf_hit) || !d_hit) && d_set_wait && !d_busy) begin
-        // Older waiters for a way in this set go first
+      end else if (((((!owned && !d_sf_hit) || !d_hit) && d_set_wait) ||
+                    (!owned && !d_sf_hit && d_front_filter)) && !d_busy) begin
+        // Older waiters for a way in this set go first. A front entry outside
+        // the set's queue holds back the filter ways, which have no class mask.
         park = 1'b1;
       end else if (!owned && !d_sf_hit && !d_sf_free && d_sf_victim) begin
         // Back-invalidate a filter victim first. From this pass on the entry

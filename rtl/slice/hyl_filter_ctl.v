@@ -13,8 +13,10 @@ module hyl_filter_ctl #(
     input wire clk,
     input wire rst,
 
-    // Lines of the tracker entries
+    // Lines of the tracker entries, and the front entries that may take a
+    // filter way
     input wire [`HYL_LINE_W*`HYL_ENTRIES-1:0] ent_line,
+    input wire [            `HYL_ENTRIES-1:0] ent_front_filter,
 
     // Pass in the first SRAM cycle
     input  wire [`HYL_ID_W-1:0] s1_id,
@@ -23,6 +25,7 @@ module hyl_filter_ctl #(
     output wire [    WAY_W-1:0] s1_way,
     output reg  [     WAYS-1:0] s1_locked,
     output reg  [     WAYS-1:0] s1_evicting,
+    output reg                  s1_front_filter,
 
     // Write stage
     input wire                    update_valid,
@@ -51,14 +54,18 @@ module hyl_filter_ctl #(
   assign s1_way   = way_reg[s1_entry];
 
   always @(*) begin
-    s1_locked   = {WAYS{1'b0}};
-    s1_evicting = {WAYS{1'b0}};
+    s1_locked       = {WAYS{1'b0}};
+    s1_evicting     = {WAYS{1'b0}};
+    s1_front_filter = 1'b0;
     for (ent = 0; ent < ENTRIES; ent = ent + 1) begin
-      if ((state_reg[ent] != `HYL_SF_NONE) && (ent_line[ent*`HYL_LINE_W+:SET_W] == s1_set) &&
-          (ent[`HYL_ID_W-1:0] != s1_id)) begin
-        s1_locked = s1_locked | ({{(WAYS - 1) {1'b0}}, 1'b1} << way_reg[ent]);
-        if (state_reg[ent] == `HYL_SF_EVICT) begin
-          s1_evicting = s1_evicting | ({{(WAYS - 1) {1'b0}}, 1'b1} << way_reg[ent]);
+      if ((ent_line[ent*`HYL_LINE_W+:SET_W] == s1_set) && (ent[`HYL_ID_W-1:0] != s1_id)) begin
+        if (state_reg[ent] != `HYL_SF_NONE) begin
+          s1_locked = s1_locked | ({{(WAYS - 1) {1'b0}}, 1'b1} << way_reg[ent]);
+          if (state_reg[ent] == `HYL_SF_EVICT) begin
+            s1_evicting = s1_evicting | ({{(WAYS - 1) {1'b0}}, 1'b1} << way_reg[ent]);
+          end
+        end else if (ent_front_filter[ent]) begin
+          s1_front_filter = 1'b1;
         end
       end
     end

@@ -20,7 +20,7 @@ module hyl_filter_pipe #(
     output wire [          `HYL_DUSE_W*40-1:0] arb_duse,
     input  wire [`HYL_LINE_W*`HYL_ENTRIES-1:0] ent_line,
     input  wire [            `HYL_ENTRIES-1:0] ent_holds,
-    input  wire [                        39:0] req_set_member,
+    input  wire [            `HYL_ENTRIES-1:0] ent_front_filter,
 
     // First SRAM cycle
     input  wire                         s1_valid,
@@ -75,6 +75,7 @@ module hyl_filter_pipe #(
     output wire                         d_vw_read,
     output wire                         d_vw_mine,
     output wire                         d_vw_free,
+    output wire                         d_front_filter,
     output wire [       `HYL_WAY_W-1:0] d_held_way,
     output wire [        `HYL_WB_W-1:0] writer_index,
 
@@ -162,6 +163,7 @@ module hyl_filter_pipe #(
   reg s2_use_victim_way_reg;
   reg s2_writer_read_reg;
   reg s2_scan_locked_reg;
+  reg s2_front_filter_reg;
   reg [1:0] d_state_reg;
   reg [SF_WAY_W-1:0] d_table_way_reg;
   reg d_busy_reg;
@@ -173,6 +175,7 @@ module hyl_filter_pipe #(
   reg d_vict_busy_reg;
   reg d_vict_excl_reg;
   reg d_own_in_llc_reg;
+  reg d_front_filter_reg;
   reg w_sf_write_reg;
   reg w_sf_clear_reg;
   reg w_sf_touch_reg;
@@ -189,6 +192,7 @@ module hyl_filter_pipe #(
   wire [SF_WAY_W-1:0] s1_table_way;
   wire [SF_WAYS-1:0] s1_sf_locked;
   wire [SF_WAYS-1:0] s1_evicting;
+  wire s1_front_filter;
   wire retire_owned;
 
   hyl_filter_ctl #(
@@ -196,22 +200,24 @@ module hyl_filter_pipe #(
       .WAYS (SF_WAYS),
       .WAY_W(SF_WAY_W)
   ) u_filter_ctl (
-      .clk         (clk),
-      .rst         (rst),
-      .ent_line    (ent_line),
-      .s1_id       (s1_id),
-      .s1_set      (s1_set),
-      .s1_state    (s1_state),
-      .s1_way      (s1_table_way),
-      .s1_locked   (s1_sf_locked),
-      .s1_evicting (s1_evicting),
-      .update_valid(w_side && w_sf_state_write_reg && !w_id[`HYL_ID_W-1]),
-      .update_entry(w_id[`HYL_ENTRY_W-1:0]),
-      .update_state(w_sf_state_reg),
-      .update_way  (w_sf_way_reg),
-      .retire_valid(retire_valid),
-      .retire_entry(retire_entry),
-      .retire_owned(retire_owned)
+      .clk             (clk),
+      .rst             (rst),
+      .ent_line        (ent_line),
+      .ent_front_filter(ent_front_filter),
+      .s1_id           (s1_id),
+      .s1_set          (s1_set),
+      .s1_state        (s1_state),
+      .s1_way          (s1_table_way),
+      .s1_locked       (s1_sf_locked),
+      .s1_evicting     (s1_evicting),
+      .s1_front_filter (s1_front_filter),
+      .update_valid    (w_side && w_sf_state_write_reg && !w_id[`HYL_ID_W-1]),
+      .update_entry    (w_id[`HYL_ENTRY_W-1:0]),
+      .update_state    (w_sf_state_reg),
+      .update_way      (w_sf_way_reg),
+      .retire_valid    (retire_valid),
+      .retire_entry    (retire_entry),
+      .retire_owned    (retire_owned)
   );
 
   wire s1_is_entry = !s1_id[`HYL_ID_W-1];
@@ -337,6 +343,7 @@ module hyl_filter_pipe #(
     s2_use_victim_way_reg <= s1_use_victim_way;
     s2_writer_read_reg <= s1_writer_read_reg;
     s2_scan_locked_reg <= s1_scan_locked[s1_scan_way];
+    s2_front_filter_reg <= s1_front_filter;
 
     d_state_reg <= s2_state_reg;
     d_table_way_reg <= s2_table_way_reg;
@@ -349,6 +356,7 @@ module hyl_filter_pipe #(
     d_vict_busy_reg <= s2_llc_busy[sf_row_victim_way];
     d_vict_excl_reg <= s2_row_excl[sf_row_victim_way];
     d_own_in_llc_reg <= s2_own_in_llc;
+    d_front_filter_reg <= s2_front_filter_reg;
 
     w_sf_write_reg <= a_sf_write;
     w_sf_clear_reg <= a_sf_clear;
@@ -382,6 +390,7 @@ module hyl_filter_pipe #(
   assign d_vw_read = d_writer_read_reg;
   assign d_vw_mine = writer_busy && (d_id == writer_id) && !d_writer_read_reg;
   assign d_vw_free = vw_idle || (vw_reserved && (d_id == writer_id));
+  assign d_front_filter = d_front_filter_reg;
 
   // Reads of the victim writer's line take the data slot of its slot's pass
   genvar slot;
@@ -448,11 +457,9 @@ module hyl_filter_pipe #(
   assign wake = retire_filter_only || vw_send_valid || writer_drop;
 
   // The registered copy of the re-read entry serves the filter's own unit
-  // test, only the writeback slots' grants matter here, and the wake goes
-  // out whether or not a set has waiters
+  // test, and only the writeback slots' grants matter here
   wire unused_ok = &{
-    1'b0, sf_reread_tag, sf_reread_vector, sf_reread_excl, arb_grant[`HYL_ENTRIES-1:0],
-    req_set_member
+    1'b0, sf_reread_tag, sf_reread_vector, sf_reread_excl, arb_grant[`HYL_ENTRIES-1:0]
   };
 
 endmodule

@@ -113,6 +113,7 @@ module hyl_slice #(
   wire [`HYL_ID_W-1:0] d_id;
   wire [PASS_SOURCES-1:0] req_set_member;
   wire [5*PASS_SOURCES-1:0] req_front_class;
+  wire [`HYL_ENTRIES-1:0] req_front_filter;
   wire [`HYL_ENTRIES-1:0] ent_holds;
   wire [`HYL_WAY_W*`HYL_ENTRIES-1:0] ent_way;
 
@@ -360,6 +361,7 @@ module hyl_slice #(
       .d_id              (d_id),
       .req_set_member    (req_set_member),
       .req_front_class   (req_front_class),
+      .req_front_filter  (req_front_filter),
       .ent_holds         (ent_holds),
       .ent_way           (ent_way),
       .s1_valid          (s1_valid),
@@ -443,6 +445,7 @@ module hyl_slice #(
       .d_id            (d_id),
       .req_set_member  (req_set_member),
       .req_front_class (req_front_class),
+      .req_front_filter(req_front_filter),
       .ent_holds       (ent_holds),
       .ent_way         (ent_way),
       .scan_valid      (scan_valid),

@@ -22,6 +22,7 @@ module hyl_slice_pipe #(
     input  wire [`HYL_LINE_W*(`HYL_ENTRIES+`HYL_NUM_CORES)-1:0] req_line,
     input  wire [            (`HYL_ENTRIES+`HYL_NUM_CORES)-1:0] req_set_member,
     input  wire [          5*(`HYL_ENTRIES+`HYL_NUM_CORES)-1:0] req_front_class,
+    input  wire [                             `HYL_ENTRIES-1:0] req_front_filter,
     output wire [                                     SET_W-1:0] d_set,
     output wire [                                 `HYL_ID_W-1:0] d_id,
     input  wire [                              `HYL_ENTRIES-1:0] ent_holds,
@@ -204,6 +205,7 @@ module hyl_slice_pipe #(
   wire d_vw_read;
   wire d_vw_mine;
   wire d_vw_free;
+  wire d_front_filter;
   wire a_sf_write;
   wire a_sf_clear;
   wire a_sf_touch;
@@ -271,6 +273,7 @@ module hyl_slice_pipe #(
       .req_line           (req_line),
       .req_set_member     (req_set_member),
       .req_front_class    (req_front_class),
+      .req_front_filter   (req_front_filter),
       .ent_holds          (ent_holds),
       .ent_way            (ent_way),
       .s_scan_valid       (scan_valid),
@@ -454,6 +457,7 @@ module hyl_slice_pipe #(
       .d_vw_read          (d_vw_read),
       .d_vw_mine          (d_vw_mine),
       .d_vw_free          (d_vw_free),
+      .d_front_filter     (d_front_filter),
       .a_sf_write         (a_sf_write),
       .a_sf_clear         (a_sf_clear),
       .a_sf_touch         (a_sf_touch),
@@ -523,6 +527,7 @@ module hyl_slice_pipe #(
       .d_vw_read          (d_vw_read),
       .d_vw_mine          (d_vw_mine),
       .d_vw_free          (d_vw_free),
+      .d_front_filter     (d_front_filter),
       .a_act              (a_act),
       .a_reason           (a_reason),
       .a_retry_ok         (a_retry_ok),

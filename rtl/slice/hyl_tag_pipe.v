@@ -26,6 +26,7 @@ module hyl_tag_pipe #(
     input  wire [`HYL_LINE_W*(`HYL_ENTRIES+`HYL_NUM_CORES)-1:0] req_line,
     input  wire [            (`HYL_ENTRIES+`HYL_NUM_CORES)-1:0] req_set_member,
     input  wire [          5*(`HYL_ENTRIES+`HYL_NUM_CORES)-1:0] req_front_class,
+    input  wire [                             `HYL_ENTRIES-1:0] req_front_filter,
     input  wire [                             `HYL_ENTRIES-1:0] ent_holds,
     input  wire [                  `HYL_WAY_W*`HYL_ENTRIES-1:0] ent_way,
 
@@ -236,6 +237,7 @@ module hyl_tag_pipe #(
     output wire       d_vw_read,
     output wire       d_vw_mine,
     output wire       d_vw_free,
+    output wire       d_front_filter,
 
     input wire                      a_sf_write,
     input wire                      a_sf_clear,
@@ -695,7 +697,7 @@ module hyl_tag_pipe #(
           .arb_duse         (arb_duse),
           .ent_line         (req_line[`HYL_LINE_W*`HYL_ENTRIES-1:0]),
           .ent_holds        (ent_holds),
-          .req_set_member   (req_set_member),
+          .ent_front_filter (req_front_filter),
           .s1_valid         (s1_stage_valid),
           .s1_id            (s1_id),
           .s1_set           (s1_line[SET_W-1:0]),
@@ -742,6 +744,7 @@ module hyl_tag_pipe #(
           .d_vw_read        (d_vw_read),
           .d_vw_mine        (d_vw_mine),
           .d_vw_free        (d_vw_free),
+          .d_front_filter   (d_front_filter),
           .d_held_way       (d_held_way),
           .writer_index     (writer_index),
           .a_sf_write       (a_sf_write),
@@ -820,6 +823,7 @@ module hyl_tag_pipe #(
       assign d_vw_read              = 1'b0;
       assign d_vw_mine              = 1'b0;
       assign d_vw_free              = 1'b1;
+      assign d_front_filter         = 1'b0;
       assign vw_idle                = 1'b1;
       assign vw_reserved            = 1'b0;
       assign vw_slot                = {`HYL_CORE_W{1'b0}};
@@ -836,6 +840,7 @@ module hyl_tag_pipe #(
         a_sf_way_sel,
         a_sf_state_write,
         a_sf_state,
+        req_front_filter,
         vw_reserve_valid,
         vw_reserve_slot,
         vw_wb_index,

@@ -103,6 +103,7 @@ module hyl_tracker #(
     output wire [`HYL_LINE_W*(`HYL_ENTRIES+`HYL_NUM_CORES)-1:0] req_line,
     output wire [              `HYL_ENTRIES+`HYL_NUM_CORES-1:0] req_set_member,
     output wire [            5*(`HYL_ENTRIES+`HYL_NUM_CORES)-1:0] req_front_class,
+    output wire [                               `HYL_ENTRIES-1:0] req_front_filter,
     output wire [                             `HYL_ENTRIES-1:0] ent_holds,
     output wire [                  `HYL_WAY_W*`HYL_ENTRIES-1:0] ent_way,
 
@@ -1054,6 +1055,8 @@ module hyl_tracker #(
           (5'b00001 << e_cos[g]);
       assign all_line[g*`HYL_LINE_W+:`HYL_LINE_W] = e_line[g];
       if (g < NUM_ENT) begin : g_lock
+        // A core's request may also take any free filter way of its set
+        assign req_front_filter[g] = e_front_out[g] && !e_op[g][2] && (e_op[g][1:0] != 2'b11);
         assign ent_holds[g] = e_holds[g];
         assign ent_way[g*`HYL_WAY_W+:`HYL_WAY_W] = e_way[g];
         assign ent_agent[g*`HYL_AGENT_W+:`HYL_AGENT_W] = e_agent[g];
