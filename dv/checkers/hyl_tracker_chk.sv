@@ -83,6 +83,10 @@ module hyl_tracker_chk #(
     input logic [                 NUM_IDS-1:0] e_front,
     input logic [              `HYL_POS_W-1:0] e_pos          [NUM_IDS],
     input logic                                front_go,
+    input logic                                front_keep,
+    input logic [              `HYL_ACT_W-1:0] w_final_act,
+    input logic                                w_go,
+    input logic                                w_need_wb,
     input logic                                leave_valid,
     input logic [             `HYL_WAIT_W-1:0] leave_reason,
     input logic [              `HYL_POS_W-1:0] leave_pos
@@ -430,10 +434,21 @@ module hyl_tracker_chk #(
   logic w_set_member;
   assign w_set_member = w_member && (w_old_reason == `HYL_WAIT_SET);
 
+  // A slot stays the front entry through its claim of the victim writer and
+  // the passes that write nothing until it takes its way
+  a_front_keep :
+  assert property (@(posedge clk) disable iff (rst)
+      front_keep == (w_valid && w_id[`HYL_ID_W-1] && (w_final_act == `HYL_ACT_NOP) &&
+      (w_front || (w_go && w_need_wb))))
+  else $error("hyl_tracker: front kept %0d for entry %0d", $sampled(front_keep), $sampled(w_id));
+
   a_front_go :
   assert property (@(posedge clk) disable iff (rst)
-      front_go == (w_valid && w_front && !w_set_member && !w_parked))
+      front_go == (w_valid && w_front && !w_set_member && !w_parked && !front_keep))
   else $error("hyl_tracker: set departure %0d for entry %0d", $sampled(front_go), $sampled(w_id));
+
+  c_slot_front_claim :
+  cover property (@(posedge clk) disable iff (rst) front_keep && !w_front);
 
   // A leave names the leaver's own queue and place
   a_leave_pos :
@@ -667,6 +682,10 @@ bind hyl_tracker hyl_tracker_chk #(
     .e_front        (e_front),
     .e_pos          (e_pos),
     .front_go       (front_go),
+    .front_keep     (front_keep),
+    .w_final_act    (w_final_act),
+    .w_go           (w_go),
+    .w_need_wb      (w_need_wb),
     .leave_valid    (leave_valid),
     .leave_reason   (leave_reason),
     .leave_pos      (leave_pos)

@@ -617,7 +617,11 @@ module hyl_tracker #(
   wire wb_ok = w_held_reg ||
       ((pool_count_reg != 2'd0) && !wb_waiters && (vw_idle || !w_id[`HYL_ID_W-1]));
   wire snpq_ok = snpq_avail && (!snpq_waiters || w_snpq_head);
-  wire hold_wb = w_need_wb && !wb_ok;
+  // A slot that claims the writer becomes its set's front entry, so it
+  // waits while the set has another one
+  wire w_slot = w_id[`HYL_ID_W-1];
+  wire slot_second_front = w_slot && w_front_out_reg && !w_front_reg;
+  wire hold_wb = w_need_wb && (!wb_ok || slot_second_front);
   wire hold_snpq = w_need_snpq && !snpq_ok;
   assign w_hold = w_valid && (hold_wb || hold_snpq);
 
@@ -655,7 +659,11 @@ module hyl_tracker #(
   // A front entry that parks on its set again joins at the head of the set's
   // queue, and every waiter of the set moves back by one. One that goes on
   // wakes its set's head.
-  wire front_go = w_valid && w_front_reg && !w_set_member && !w_parked;
+  // A slot stays the front entry of its set from its claim of the victim
+  // writer until the pass that takes its way, since it holds no way meanwhile
+  wire front_keep = w_valid && w_slot && (w_final_act == `HYL_ACT_NOP) &&
+      (w_front_reg || (w_go && w_need_wb));
+  wire front_go = w_valid && w_front_reg && !w_set_member && !w_parked && !front_keep;
   wire set_push = w_valid && w_front_reg && !w_set_member && w_parked &&
       (w_final_reason == `HYL_WAIT_SET);
 
@@ -974,6 +982,7 @@ module hyl_tracker #(
           .leave_set(w_set),
           .set_push(set_push),
           .front_go(front_go),
+          .front_keep(front_keep),
           .rel_valid(rel_valid),
           .rel_set(rel_set),
           .mask_update(mask_update),

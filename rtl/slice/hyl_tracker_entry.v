@@ -74,6 +74,7 @@ module hyl_tracker_entry #(
     input wire [      SET_W-1:0] leave_set,
     input wire                   set_push,
     input wire                   front_go,
+    input wire                   front_keep,
     input wire                   rel_valid,
     input wire [      SET_W-1:0] rel_set,
     input wire                   mask_update,
@@ -425,8 +426,8 @@ module hyl_tracker_entry #(
       if (w_act != `HYL_ACT_PARK) begin
         member_next = 1'b0;
       end
-      if (front) begin
-        state_next = ST_READY;
+      if (front || front_keep) begin
+        state_next = front_keep ? ST_FRONT_READY : ST_READY;
       end
       case (w_act)
         `HYL_ACT_PARK: begin
