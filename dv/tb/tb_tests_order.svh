@@ -752,13 +752,17 @@
   // write of COS_MASK[1] gives W2 the empty way 2 but wakes only W1. With
   // every writeback buffer entry reserved, P1 parks on an entry, and a write
   // of COS_MASK[0] then wakes W1 into way 0, whose dirty line needs an
-  // entry. W1 must queue behind P1 and ahead of P2, W2 must take way 2 at
-  // once, and the younger Y0 and Y1 must not take the ways of W1 and W2
-  // nor, in the inclusive build, an entry for their back-invalidations
-  // ahead of W1. With close set, Y0 and Y1 leave as the mask is written,
-  // otherwise each is sent once the park before it has been counted. With
-  // hurry set, P2 is sent as soon as three parks follow the mask write, so
-  // its age against W1 is not known and W1 is checked against P1 and Y1 only.
+  // entry. W1 must queue behind P1 and ahead of P2, and the younger Y0 and
+  // Y1 must not take the ways of W1 and W2 nor, in the inclusive build, an
+  // entry for their back-invalidations ahead of W1. In the inclusive build
+  // W2 needs only way 2, which W1 may not take, so it must take it at once.
+  // In the other build W2 also needs a filter way of S, and W1 may take any
+  // free one, so W2 parks again when W1 leaves and must take its ways after
+  // W1 has its entry. With close set, Y0 and Y1 leave as the mask is
+  // written, otherwise each is sent once the parks before it have been
+  // counted. With hurry set, P2 is sent as soon as the parks that follow the
+  // mask write have been counted, so its age against W1 is not known and W1
+  // is checked against P1 and Y1 only.
   task automatic order_leave_round(bit close, bit hurry = 1'b0);
     longint blocked[$];
     longint dirty[$];
@@ -862,12 +866,18 @@
     woken_at  = cycle;
     order_mask(0, 16'h0001);
     if (close) begin
-      // The count cannot tell W1's park from those of Y0 and Y1, so we wait
-      // out a window before P2 is sent
-      if (hurry) order_park_step("W1 on an entry, Y0 and Y1 on the set", 3);
-      else order_park_log("W1 on an entry, Y0 and Y1 on the set", 3, 40);
+      // The count cannot tell W1's park from the others, so we wait out a
+      // window before P2 is sent
+      if (INCLUSIVE) begin
+        if (hurry) order_park_step("W1 on an entry, Y0 and Y1 on the set", 3);
+        else order_park_log("W1 on an entry, Y0 and Y1 on the set", 3, 40);
+      end else begin
+        if (hurry) order_park_step("W1 on an entry, W2 again, Y0 and Y1 on the set", 4);
+        else order_park_log("W1 on an entry, W2 again, Y0 and Y1 on the set", 4, 40);
+      end
     end else begin
-      order_park_step("W1 on an entry", 1);
+      if (INCLUSIVE) order_park_step("W1 on an entry", 1);
+      else order_park_step("W1 on an entry, W2 again on the set", 2);
       push(6, make_op(OP_LOAD, y0, AFTER_DROP));
       order_park_step("Y0 on the set", 1);
       push(7, make_op(OP_LOAD, y1, AFTER_DROP));
@@ -876,11 +886,20 @@
     push(2, make_op(OP_LOAD, p2, AFTER_DROP));
     order_park_step("P2 on an entry", 1);
 
-    // W2 needs no entry, so only its own memory read can hold it back
-    order_wait_read(w2, wake_read, 500);
-    if (order_position(order_reads, w2, wake_read) < 0)
-      tb_error($sformatf("%s: W2 took no way within 500 cycles of the mask write at cycle %0d, %s",
-                         what, woken_at, "though W1 had taken way 0 and left for an entry"));
+    // W2 at once, or in the non-inclusive build not while W1 waits
+    if (INCLUSIVE) begin
+      order_wait_read(w2, wake_read, 500);
+      if (order_position(order_reads, w2, wake_read) < 0)
+        tb_error($sformatf("%s: W2 took no way within 500 cycles of the mask write at cycle %0d, %s",
+                           what, woken_at, "though W1 had taken way 0 and left for an entry"));
+    end else begin
+      wait_cycles(100);
+      if (order_position(order_reads, w2, first_read) >= 0)
+        tb_error($sformatf("%s: W2 read memory at cycle %0d, %0d cycles after the mask write, %s",
+                           what, order_read_at(w2, first_read),
+                           order_read_at(w2, first_read) - woken_at,
+                           "while the older W1, which may take any filter way, waited for an entry"));
+    end
     dirty = '{d_p1, d_s, d_p2};
     order_among(order_writes, first_write, dirty, seen);
     if (seen.size() != 0)
@@ -936,6 +955,12 @@
              order_taken_at(y1, first), order_taken_at(p1, first), order_taken_at(p2, first));
     $display("%s: commits W1 %0d W2 %0d Y0 %0d Y1 %0d", what, order_commit_at(w1, first),
              order_commit_at(w2, first), order_commit_at(y0, first), order_commit_at(y1, first));
+    if (!INCLUSIVE) begin
+      labels = '{"W1", "W2"};
+      lines  = '{w1, w2};
+      order_among(order_reads, first_read, lines, seen);
+      order_expect({what, ": filter ways, memory reads"}, lines, seen, lines, labels);
+    end
     labels = '{"W1", "Y0"};
     lines  = '{w1, y0};
     order_among(order_reads, first_read, lines, seen);

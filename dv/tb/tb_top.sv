@@ -2607,6 +2607,9 @@ module tb_top #(
   `include "tb_tests_age_pair.svh"
   `include "tb_tests_age_snpq.svh"
   `include "tb_tests_age_io.svh"
+  `include "tb_tests_age_filter.svh"
+  `include "tb_tests_age_victim.svh"
+  `include "tb_tests_age_backinv.svh"
 
   // Test selection
 
@@ -2764,6 +2767,9 @@ module tb_top #(
       "t_order_front_pair":    t_order_front_pair();
       "t_order_snpq_head_miss": t_order_snpq_head_miss();
       "t_order_io_write_set":  t_order_io_write_set();
+      "t_order_filter_front":  t_order_filter_front();
+      "t_order_wb_victim_way": t_order_wb_victim_way();
+      "t_order_wb_backinv":    t_order_wb_backinv();
       "t_noninc_owner_snoop_first": t_noninc_owner_snoop_first();
       "t_read_events_once":    t_read_events_once();
       default:              $fatal(1, "unknown test %s", test_name);
