@@ -209,7 +209,21 @@ class mask, as the masks are then, out of the candidates of every other
 pass on the set, except a way that the pass's own entry holds already (a
 non-inclusive miss that chooses its way again once its filter victim has
 answered keeps the one it holds). A younger pass may still take a way that
-the front entry may not. Once the front entry has its buffer entry or its snoop place, its
+the front entry may not.
+
+In the non-inclusive build the filter ways have no class mask, and a front
+entry that is a core's request and holds no filter way may take any free
+filter way of its set. So while it waits, a younger request pass that needs
+a filter way parks on the set, unless its entry already holds a way or a
+filter way. The tracker gives one bit per entry for this, and
+``hyl_filter_ctl`` compares it with S1's set in the loop that builds the
+filter lock mask, leaving out entries with a filter state, and two flops
+carry the result to decide. A younger pass whose line already has a filter
+entry still takes an LLC way outside the front entry's class. The bit does
+not look at the front entry's own line, so a front request whose line hits
+the filter holds the filter ways back too, although it needs none.
+
+Once the front entry has its buffer entry or its snoop place, its
 pass goes as its set's head and chooses a way ahead of the set's waiters.
 If it takes one, the set's head is woken, since the ways held back for it
 are open again. If it finds no way it parks on the set again at position 0,
@@ -731,6 +745,15 @@ parked and reserves the writer with it (the writer's ``RESERVED`` state
 keeps the entry number). A slot whose pass finds the writer serving
 another slot parks on its set and is woken by the writer's send or by a
 reservation given back.
+
+A slot holds no way, so from the pass that claims the writer until the
+pass that takes its way it is the front entry of its set, as if it waited
+outside the set's queue. Its class mask (that of class 0) stays out of the
+other passes' candidates meanwhile, and once the victim has been sent, a
+younger miss of the set that the send wakes cannot take the way before the
+slot writes its line there. A slot that would claim the writer while
+another front entry of its set waits parks on the set instead, so a set
+still has at most one front entry.
 
 Data array and data buffer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -756,3 +756,30 @@ and pipeline models".
        reason for the exception.
      - ``t_order_snpq_head_miss``, ``t_order_snpq_set_leave``,
        ``t_held_writes``
+   * - 67
+     - Non-inclusive build. W1 of class 0, the oldest waiter of set S, waits
+       for a writeback buffer entry outside the set's queue. Y of class 1
+       misses in S, takes a way that W1 may not take, and also takes a
+       filter way of S, which W1 needs as well, so it reads memory while W1
+       waits.
+     - ordering
+     - While a front entry that is a core's request and holds no filter way
+       waits, a younger request pass of the set that needs a filter way
+       parks on the set, unless its entry holds a way or a filter way
+       already. One bit per entry from the tracker, compared in the filter
+       lock loop and carried to decide in two flops.
+     - ``t_order_filter_front``, ``t_order_set_wb_leave``,
+       ``t_order_set_rejoin``
+   * - 68
+     - Non-inclusive build. A WriteBack's only way holds dirty D, so it waits
+       for a buffer entry as its set's front entry, and Z of a one-way class
+       parks on the set. The pass that claims the victim writer ended the
+       slot's front state, so once D was sent, Z took the clean way and the
+       WriteBack parked behind Z's CompAck.
+     - ordering
+     - A slot stays its set's front entry from the pass that claims the
+       writer to the pass that takes its way, and so holds back the ways of
+       its class mask meanwhile. A slot that would claim the writer while
+       another front entry of its set waits parks on the set, so a set keeps
+       at most one front entry.
+     - ``t_order_wb_victim_way``, ``t_order_wb_backinv``

@@ -178,8 +178,8 @@ runs each step.
 | Uniform random read hits, eight cores, share of port bandwidth | 80% | 92.2%, both builds | `make test` (t_uniform_hits) |
 | Uniform hits while a whole-cache clean runs | 80% | 91.9% inclusive, 92.0% non-inclusive | `make test` (t_maint_uniform_hits) |
 | Streaming misses, clean victims, share of both memory ports, with every class mask at its reset value | 85% | 94.0%, both builds | `make test` (t_stream_clean) |
-| Streaming misses, dirty victims, with every class mask at its reset value | 85% | 89.9% inclusive, 85.6% non-inclusive | `make test` (t_stream_dirty) |
-| Streaming misses, dirty victims, every line of a set and slice with the same PA[21:16], five draws with eight ways or all 16 | 85% | 89.3% to 91.0% inclusive, 87.8% to 91.1% non-inclusive | `make test` (t_stream_dirty_stride) |
+| Streaming misses, dirty victims, with every class mask at its reset value | 85% | 89.9% inclusive, 85.1% non-inclusive | `make test` (t_stream_dirty) |
+| Streaming misses, dirty victims, every line of a set and slice with the same PA[21:16], five draws with eight ways or all 16 | 85% | 89.3% to 91.0% inclusive, 87.8% to 90.3% non-inclusive | `make test` (t_stream_dirty_stride) |
 | Uniform hits with every clean eviction noisy | 80% | 82.7%, both builds | `make test` (t_compack_class) |
 | One slice sending hits to all eight cores, lines per cycle | none set (the test fails below 0.45) | 0.500, both builds | `make test` (t_ddat_fanout) |
 | Hits at about half of the ports' bandwidth, first-beat latency | none set | mean 17.9 cycles inclusive and 18.0 non-inclusive, worst 42 and 44 | `make test` (t_ddat_latency) |
@@ -214,7 +214,9 @@ other gap is listed with its reason.
   held exclusive by a core, and the fill way is dirty, because both lines
   would need the entry's one writeback buffer entry. In the dirty stream test
   this is about 7% of filter victims, and the non-inclusive dirty stream
-  figure (85.6%) is only 0.6 points above its target.
+  figure (85.1%) is only 0.1 points above its target. It was 85.6% before
+  the filter ways were held back for a waiting request and a WriteBack slot
+  kept its front state until it takes its way.
 - The full design misses the 2.5 ns clock in synthesis in both builds, before
   buffering and after fan-out repair. After repair the worst paths are bound
   by logic depth. They run through the pass arbiter's pre-select (from the
@@ -308,23 +310,19 @@ other gap is listed with its reason.
   (740) and hyl_slice_pipe.v (640) are over 600 lines, mostly port lists,
   wire declarations and instance connections. The tracker's logic is about
   500 lines.
-- In the non-inclusive build the age rule holds back only the LLC ways of
-  a waiting front entry's class, not the filter ways. While the oldest
-  waiter of a set waits for a writeback buffer entry or a snoop queue place,
-  a younger pass that needs a filter way can take one that the older
-  waiter may also take. Filter ways carry no class mask, so holding them
-  back would keep every younger miss of the set waiting, which
-  t_order_set_wb_leave (a younger waiter of another class takes its way
-  meanwhile) does not allow. The specification's rule names filter ways
-  too. The non-inclusive hit round of t_order_set_rejoin reaches the case
-  (H's hit takes a filter way while W1 waits for a buffer entry) and
-  checks the order of the LLC ways only.
-- In the non-inclusive build a WriteBack slot whose dirty LLC victim goes
-  through the victim writer stops being its set's front entry with the
-  pass that claims the writer. Once the writer has sent the victim, a
-  younger miss of the set that the send wakes can take that way before the
-  slot's last pass, which then parks behind it. Reading the design found
-  this, and no test reaches it.
+- In the non-inclusive build a front entry that is a core's request holds
+  back the filter ways of its set while it waits, even when its line hits
+  the filter and it needs no filter way (an Upgrade, or a read of a line
+  that another core holds). Younger misses of the set then wait longer than
+  the specification's rule asks. The tracker's bit does not say whether the
+  line hits.
+- A WriteBack that misses the LLC and fills a way without the victim writer
+  updates the replacement state of the way its lookup selected (way 0 on a
+  miss) rather than the way it fills, so the new line keeps the victim's
+  replacement value and the other way gets the insertion value. Reading the
+  tag pipeline found this, and no test checks the replacement state after a
+  WriteBack. It is older than the mends of the set waiters' age and was
+  left as it is.
 - In the non-inclusive build a miss that snoops its line's holders first
   sends the snoops from its FILL pass, one pass after the decision, because
   a request pass held for a snoop queue place would leave its set's queue.
