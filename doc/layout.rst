@@ -110,42 +110,42 @@ Results
 
 Measured on this RTL and these constraints. ``make pnr-all`` ran both builds
 one after the other, the inclusive slice at 45% core utilization and the
-non-inclusive one at 36%, while the test suite and then the random
-regression ran beside it (load average about 11 to 14 on eight cores). Both
-slices passed every check.
+non-inclusive one at 36%, while the random regression ran beside it (load
+average about 10 to 13 on eight cores). Both slices passed every check.
 
 ====================================  ==================  =====================
 Figure                                Inclusive           Non-inclusive
 ====================================  ==================  =====================
 Core utilization                      45%                 36%
-Cells after layout                    184,157             249,094
+Cells after layout                    183,148             248,625
 Macros                                40                  40
-Cell area (um\ :sup:`2`)              42,310              51,318
+Cell area (um\ :sup:`2`)              42,120              51,229
 Setup at WC: WNS, TNS (ps)            0, 0                0, 0
-Setup at WC: worst slack (ps)         +415.7              +557.2
-Hold at WC: worst slack (ps)          +34.3               +43.1
-Setup at BC: worst slack (ps)         +1,184.3            +1,187.1
-Hold at BC: worst slack (ps)          +17.5               +18.6
-Clock latency at WC (ps)              263.2 to 562.8      257.1 to 580.0
-Clock latency at BC (ps)              163.6 to 326.9      160.5 to 333.8
-Hold buffers                          3,609               2,254
-Signal nets                           188,029             252,981
+Setup at WC: worst slack (ps)         +519.7              +495.1
+Hold at WC: worst slack (ps)          +38.6               +45.7
+Setup at BC: worst slack (ps)         +1,142.4            +1,160.6
+Hold at BC: worst slack (ps)          +13.2               +19.1
+Clock latency at WC (ps)              208.3 to 506.1      251.9 to 515.1
+Clock latency at BC (ps)              127.2 to 290.9      153.6 to 306.9
+Hold buffers                          2,360               3,123
+Signal nets                           187,016             252,514
 Unrouted nets                         0                   0
 Design rule violations                0                   0
 Equivalence, routed netlist and RTL   Equivalent          Equivalent
 Reset from X, synthesized netlist     Outputs known       Outputs known
 Reset from X, routed netlist          Outputs known       Outputs known
-Run time of ``make pnr``              18 minutes          22 minutes
+Run time of ``make pnr``              19 minutes          25 minutes
 ====================================  ==================  =====================
 
-With the port delays counted from a leaf of the tree, repair inserted 3,609
-and 2,254 hold buffers, where constraints that counted from the clock port
+With the port delays counted from a leaf of the tree, repair inserted 2,360
+and 3,123 hold buffers, where constraints that counted from the clock port
 had needed 17,858 and 28,729 on an earlier RTL. The worst setup path at WC
+starts at a tracker entry's state in both builds. In the inclusive slice it
 ends in the tracker's set count, which decide takes over the set waiters of
-the decide stage's set, in both builds: it starts at the decide stage's id
-in the inclusive slice and at a tracker entry's state in the non-inclusive
-one. Sign-off counts the hold buffers by the names that repair gives them.
-No ECO or metal-change script exists in the tree, so the layout needs none.
+the decide stage's set, and in the non-inclusive one it ends in the pass
+arbiter's candidate set register. Sign-off counts the hold buffers by the
+names that repair gives them. No ECO or metal-change script exists in the
+tree, so the layout needs none.
 
 Gate-level test of the top
 --------------------------

@@ -200,7 +200,7 @@ runs each step.
 | Flops per slice | under 8,000 | 7,542 inclusive, 7,885 non-inclusive | `make synth` |
 | Full design at 2.5 ns, slow corner, before buffering | no negative slack | worst slack -383.3 ps inclusive, -498.9 ps non-inclusive (missed) | `make synth` |
 | Full design at 2.5 ns, slow corner, after fan-out repair | no negative slack | worst slack -331.4 ps inclusive, -194.6 ps non-inclusive (missed) | `make synth` |
-| One slice at `SET_W = 5`, 2.5 ns, WC and BC corners, port delays counted from a leaf of the clock tree | no negative slack | inclusive (45% core utilization): setup +415.7 ps WC, hold +17.5 ps BC worst, 3,609 hold buffers; non-inclusive (36%): setup +557.2 ps WC, hold +18.6 ps BC worst, 2,254 hold buffers; both routed with no DRC violation, proved equal to the RTL and leaving reset with every control output known | `make pnr-all` (Hauyne LLC layout, "Results") |
+| One slice at `SET_W = 5`, 2.5 ns, WC and BC corners, port delays counted from a leaf of the clock tree | no negative slack | inclusive (45% core utilization): setup +519.7 ps WC, hold +13.2 ps BC worst, 2,360 hold buffers; non-inclusive (36%): setup +495.1 ps WC, hold +19.1 ps BC worst, 3,123 hold buffers; both routed with no DRC violation, proved equal to the RTL and leaving reset with every control output known | `make pnr-all` (Hauyne LLC layout, "Results") |
 | Top-level tests on a synthesized netlist of the top at `SET_W = 5` | pass | t_smoke, t_hit_latency (16 cycles) and one t_random_shared seed pass in both builds | `make gate-test` (Hauyne LLC layout, "Gate-level test of the top") |
 
 ## Known issues
