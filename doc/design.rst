@@ -224,7 +224,10 @@ not look at the front entry's own line, so a front request whose line hits
 the filter holds the filter ways back too, although it needs none.
 
 Once the front entry has its buffer entry or its snoop place, its
-pass goes as its set's head and chooses a way ahead of the set's waiters.
+pass goes as its set's head and chooses among the ways of its class, which
+no younger waiter of the set has taken meanwhile. A younger waiter that a
+wake event sends into the pipeline first may still take a way outside that
+class.
 If it takes one, the set's head is woken, since the ways held back for it
 are open again. If it finds no way it parks on the set again at position 0,
 and the set's waiters each move back by one. It stays a front entry until

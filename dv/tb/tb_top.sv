@@ -2610,6 +2610,7 @@ module tb_top #(
   `include "tb_tests_age_filter.svh"
   `include "tb_tests_age_victim.svh"
   `include "tb_tests_age_backinv.svh"
+  `include "tb_tests_age_second.svh"
 
   // Test selection
 
@@ -2770,6 +2771,7 @@ module tb_top #(
       "t_order_filter_front":  t_order_filter_front();
       "t_order_wb_victim_way": t_order_wb_victim_way();
       "t_order_wb_backinv":    t_order_wb_backinv();
+      "t_order_wb_second_front": t_order_wb_second_front();
       "t_noninc_owner_snoop_first": t_noninc_owner_snoop_first();
       "t_read_events_once":    t_read_events_once();
       default:              $fatal(1, "unknown test %s", test_name);

@@ -316,6 +316,16 @@ other gap is listed with its reason.
   that another core holds). Younger misses of the set then wait longer than
   the specification's rule asks. The tracker's bit does not say whether the
   line hits.
+- In the non-inclusive build a younger miss can choose the line of a
+  waiting WriteBack as its filter victim, because a writeback slot holds no
+  filter state. The WriteBack's pass then parks on the locked filter hit and
+  is woken only when that miss retires, so its WbAck and the set's other
+  waiters wait for the miss's CompAck, not only for its back-invalidation.
+  The specification's wake events allow this. A probe test with the miss's
+  CompAck held for 1,500 cycles showed it.
+- The tracker checker's assertion on a slot that keeps its front state
+  restates the tracker's own expression, so it cannot find a wrong rule.
+  The order tests check the rule at the ports.
 - A WriteBack that misses the LLC and fills a way without the victim writer
   updates the replacement state of the way its lookup selected (way 0 on a
   miss) rather than the way it fills, so the new line keeps the victim's
