@@ -224,15 +224,15 @@ under load):
 =================================  =================  =================
 Figure                             Inclusive          Non-inclusive
 =================================  =================  =================
-Worst slack                        -383.3 ps          -498.9 ps
-Total negative slack               -155,295 ps        -92,704 ps
-Failing endpoints                  1,169              1,097
-Worst slack after fan-out repair   -331.4 ps          -194.6 ps
-Total negative slack after repair  -100,685 ps        -4,591 ps
-Synthesis' estimate of the layout  +109.7 ps          +132.9 ps
-Flops per slice                    7,542              7,885
-Flops in the design                82,763             85,507
-Run time, first and repair run     1,475 s, 1,190 s   1,661 s, 1,219 s
+Worst slack                        -376.3 ps          -384.6 ps
+Total negative slack               -129,069 ps        -186,615 ps
+Failing endpoints                  1,460              1,482
+Worst slack after fan-out repair   -191.7 ps          -273.2 ps
+Total negative slack after repair  -16,299 ps         -23,622 ps
+Synthesis' estimate of the layout  +113.5 ps          +126.4 ps
+Flops per slice                    7,542              7,887
+Flops in the design                82,763             85,523
+Run time, first and repair run     1,281 s, 1,076 s   1,402 s, 1,143 s
 =================================  =================  =================
 
 The clock is not met in either build. After repair the worst paths are
@@ -243,37 +243,39 @@ repair.
 ==================  =====================  =====================  ==================================
 Unit                Inclusive              Non-inclusive          Worst path
 ==================  =====================  =====================  ==================================
-Tag pipeline        -332.2, -331.4 ps      -498.9, -194.6 ps      the arbiter's candidate set and
+Tag pipeline        -376.3, -191.7 ps      -384.6, -273.2 ps      the arbiter's candidate set and
                                                                   valid through the pre-select
                                                                   (set compares, bank rules, class
                                                                   priority, 40-way round-robin) into
                                                                   the candidate register
-Tracker             -383.3, -135.0 ps      -255.0, -146.8 ps      the registered retirement pick
-                                                                  through the retirement checks
-                                                                  into the entries' ``state_reg``
-Memory handler      -115.5, -299.2 ps      -208.8, +23.6 ps       tracker state through the
+Tracker             -372.6, -168.4 ps      -276.8, -149.9 ps      the decide stage's id through the
+                                                                  set waiters into the set count
+                                                                  (inclusive), and the registered
+                                                                  retirement pick into the entries'
+                                                                  ``state_reg`` (non-inclusive)
+Memory handler      -170.3, -148.1 ps      -346.7, -128.9 ps      tracker state through the
                                                                   round-robin send pick to the
-                                                                  writeback lines and fence marks
-Replacement         +988.5, +1,157.5 ps    -22.6, -159.7 ps       ``u_lookup.d_rrpv_reg`` to the
+                                                                  writeback lines
+Replacement         +996.0, +1,028.6 ps    -143.6, -173.6 ps      ``u_lookup.d_cand_reg`` to the
                                                                   DRRIP selector
-Maintenance walker  -182.6, +132.9 ps      +26.3, +301.3 ps       ``request_line_reg`` to
+Maintenance walker  -72.3, +76.7 ps        +107.0, +256.3 ps      ``request_line_reg`` to
                                                                   ``request_valid_reg``
-Fabric              +51.3, +180.8 ps       -5.4, +346.6 ps        the tracker's completion pointer
-                                                                  through the round-robin pick to a
-                                                                  destination's credit counter
+Snoop filter        none in this build     -30.9, +118.4 ps       S1's line to the enable of a filter
+                                                                  macro, bound by load
 ==================  =====================  =====================  ==================================
 
-The set waiters' age mends add one flop a slice (the write stage's record of
-a front entry outside the set's queue) and the class ways of that front entry
-to S1's candidate mask. Neither is on a worst path of the table above, and
-the other failing endpoints were not read one by one. On the earlier
-RTL, before the merged memory read completion register and the latest mends,
-the same target gave -568.8 and -573.1 ps before buffering and -342.4 and
--334.3 ps after repair, with 7,545 and 7,889 flops a slice. The coherence
-engine, the data array, the data buffer, the memory ports, the I/O bridge and
-the register block have no failing endpoint. Synthesis' own estimate of the
-layout, which counts the buffers left to layout and the clock tree, puts the
-worst path at +109.7 ps (inclusive) and +132.9 ps (non-inclusive).
+The mends of the set waiters' age in this release add two flops to the
+non-inclusive slice (the stages that carry the held-back filter ways from S1
+to decide) and none to the inclusive one. The worst paths of the table were
+not traced cell by cell for the new filter-lock term and the slot's front
+state, and the other failing endpoints were not read one by one. On the previous RTL the
+same target gave -383.3 and -498.9 ps before buffering and -331.4 and
+-194.6 ps after repair, with 7,542 and 7,885 flops a slice. The coherence
+engine, the data array, the data buffer, the fabric, the memory ports, the
+I/O bridge and the register block have no failing endpoint. Synthesis' own
+estimate of the layout, which counts the buffers left to layout and the
+clock tree, puts the worst path at +113.5 ps (inclusive) and +126.4 ps
+(non-inclusive).
 
 Synthesis moves by more than 100 ps between runs on equal logic. The RTL
 that ``make -C formal equiv-rev`` proved equal to the one before it (the

@@ -197,9 +197,9 @@ runs each step.
 | Cover points of the test plan | every point hit | not measured on this RTL (see known issues); 46 of 46 on an earlier RTL | `make coverage` (Coverage, "Results") |
 | Metadata per LLC line, inclusive | 56 bits | 45 bits | by construction (Hauyne LLC design, "Metadata and SRAM budget") |
 | Metadata per filter entry, non-inclusive | 44 bits | 42 bits | by construction (Hauyne LLC design, "Metadata and SRAM budget") |
-| Flops per slice | under 8,000 | 7,542 inclusive, 7,885 non-inclusive | `make synth` |
-| Full design at 2.5 ns, slow corner, before buffering | no negative slack | worst slack -383.3 ps inclusive, -498.9 ps non-inclusive (missed) | `make synth` |
-| Full design at 2.5 ns, slow corner, after fan-out repair | no negative slack | worst slack -331.4 ps inclusive, -194.6 ps non-inclusive (missed) | `make synth` |
+| Flops per slice | under 8,000 | 7,542 inclusive, 7,887 non-inclusive | `make synth` |
+| Full design at 2.5 ns, slow corner, before buffering | no negative slack | worst slack -376.3 ps inclusive, -384.6 ps non-inclusive (missed) | `make synth` |
+| Full design at 2.5 ns, slow corner, after fan-out repair | no negative slack | worst slack -191.7 ps inclusive, -273.2 ps non-inclusive (missed) | `make synth` |
 | One slice at `SET_W = 5`, 2.5 ns, WC and BC corners, port delays counted from a leaf of the clock tree | no negative slack | inclusive (45% core utilization): setup +519.7 ps WC, hold +13.2 ps BC worst, 2,360 hold buffers; non-inclusive (36%): setup +495.1 ps WC, hold +19.1 ps BC worst, 3,123 hold buffers; both routed with no DRC violation, proved equal to the RTL and leaving reset with every control output known | `make pnr-all` (Hauyne LLC layout, "Results") |
 | Top-level tests on a synthesized netlist of the top at `SET_W = 5` | pass | t_smoke, t_hit_latency (16 cycles) and one t_random_shared seed pass in both builds | `make gate-test` (Hauyne LLC layout, "Gate-level test of the top") |
 
@@ -222,11 +222,12 @@ other gap is listed with its reason.
   by logic depth. They run through the pass arbiter's pre-select (from the
   candidate's set and valid bit through the set compares, the bank rules, the
   class priority and the 40-way round-robin into the candidate register), the
-  tracker (from the registered retirement pick into the entries' state), the
-  replacement selector of the non-inclusive build and the memory handler's
-  writeback lines and fence marks behind the tracker's round-robin send
-  pick. Before repair the inclusive walker and the fabric's completion
-  credit counters of the non-inclusive build fail too. The figure of each unit is in
+  tracker (from the decide stage's id into the set count, and from the
+  registered retirement pick into the entries' state), the replacement
+  selector of the non-inclusive build and the memory handler's writeback
+  lines behind the tracker's round-robin send pick. Before repair the
+  inclusive walker and the non-inclusive filter's macro enables fail too.
+  The figure of each unit is in
   the Hauyne LLC layout description ("Synthesis of the full design"). Two
   rounds of local restructuring and then the two-cycle arbitration, the
   registered retirement pick, the registered read completion and the single
