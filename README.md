@@ -190,8 +190,8 @@ runs each step.
 | All traffic in one tag bank, WriteBacks and fills among reads, worst retirement | the specification's retirement bound (26,560 cycles in the test) | 728 cycles inclusive, 967 non-inclusive | `make test` (t_one_tag_bank) |
 | Whole-cache flush under saturating core and I/O traffic, cycles | the specification's walk bound (17.3 M inclusive, 30.8 M non-inclusive in the test) | 68,568 inclusive, 120,438 non-inclusive | `make test` (t_maint_flush_saturated) |
 | One-line range flush under traffic, from the start write to the interrupt, memory latency fixed at 40 cycles | none set | 73 inclusive, 74 non-inclusive | `make test` (t_maint_range_addr) |
-| Random regression, three tests, 50 seeds of 100,000 cycles in each build | every run passes | 300 of 300 runs pass (seeds 1001 to 1050), 83 minutes on four jobs beside the layout and the full synthesis | `make regress` |
-| Proofs | every task decides and passes | 37 of 37 pass, the longest in 445.4 s (hyl_io_read@order) on a machine shared with the full synthesis and the regression | `make formal` |
+| Random regression, three tests, 50 seeds of 100,000 cycles in each build | every run passes | 300 of 300 runs pass (seeds 1001 to 1050), 117 minutes on four jobs beside the layout, the full synthesis and the proofs | `make regress` |
+| Proofs | every task decides and passes | 37 of 37 pass, the longest in 226.8 s (hyl_io_read@order) on a machine shared with the regression | `make formal` |
 | Protocol, credit and pipeline models | every run passes | 11 of 11 runs pass, before this release's mends of the set waiters' age, which the models do not contain | `make model` |
 | Line and branch coverage of each RTL file | 90% | not measured on this RTL, which the run did not reach (see known issues); on an earlier RTL, run in parts, every file with points at 90% or more, 99.6% of lines and 99.8% of branches in all | `make coverage` (Coverage, "Results") |
 | Cover points of the test plan | every point hit | not measured on this RTL (see known issues); 46 of 46 on an earlier RTL | `make coverage` (Coverage, "Results") |
@@ -255,9 +255,8 @@ other gap is listed with its reason.
   600 s limit of a task is wall time, so a loaded machine can fail a proof
   that decides in a few minutes: on an earlier RTL hyl_io_read@order used
   about 160 s of processor time in each of two runs at load averages of 15
-  to 19 and hit the limit both times. On this RTL it took 445.4 s beside the
-  full synthesis and the regression, and 61.8 s on the previous RTL on a
-  free machine.
+  to 19 and hit the limit both times. On this RTL it took 226.8 s beside the
+  regression, and 61.8 s on an earlier RTL on a free machine.
 - `make coverage` was not run on this RTL, because the layout, the full
   synthesis and the regression held the machine's cores and memory for the
   time this release had. Its last run, on an earlier RTL, failed because
