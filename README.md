@@ -148,16 +148,15 @@ folder after every run. Each build and run has a wall-clock limit of
 testbench's cycle watchdog.
 
 On this RTL the test command, run as the CI script runs it on a clean clone
-with an empty home folder, passed in 32.7 minutes on eight cores with no
-other job running: lint, the 281 tests (all passed), elab, the 100 mutant
-rows (95 killed, the five proved rows survived) and formal-quick (28 of 28).
-That is over the half hour that CI aims at. In that run the tests took
-11,859 s of simulation in all against 6,170 s on the previous RTL (the
-longest test 258.6 s against 127.1 s), while the nine tests this release
-adds took 277 s of it. Against the run of the same suite on this RTL some
-hours before (6,306 s in all, four jobs beside the layout), 216 of the 281
-tests took at least 1.5 times as long, so the machine ran slower, but the
-cause was not found. The run was not repeated.
+with an empty home folder, passed in 39.4 minutes on eight cores: lint, the
+285 tests (all passed), elab, the 100 mutant rows (95 killed, the five
+proved rows survived) and formal-quick (28 of 28). That is over the half
+hour that CI aims at. `make gate-test` ran beside it for its first 12
+minutes. The tests took 15,044 s of simulation in all (the longest,
+t_stream_dirty_stride non-inclusive seed 9, 422.9 s) against 11,859 s in
+the run of the previous RTL, and the four tests this release adds took
+149 s of it. How much of the rest the shared machine cost was not measured,
+and the run was not repeated.
 
 Outside CI, `make regress` runs every random test on 50 seeds of 100,000
 cycles in both builds, `make model` runs the Murphi models (it needs the
